@@ -1,0 +1,68 @@
+// Table memory port checks
+
+module fhd_bank_chk
+  import fhd_pkg::*;
+#(
+    parameter int unsigned REQUEST_W = 1
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 sweep,
+    input logic                 update_cycle,
+    input logic                 sweep_write,
+    input logic                 lookup_en,
+    input logic                 req,
+    input logic                 we,
+    input logic [REQUEST_W-1:0] request,
+    input logic                 ack,
+    input logic                 rvalid
+);
+
+  localparam int unsigned WAIT_W = $clog2(SLOT_PERIOD + 1);
+
+  logic [WAIT_W-1:0] wait_count;
+
+  // Lookups stay out of the update and sweep cycles
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_en |-> !update_cycle)
+  else $error("lookup access in the bank's update cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_en |-> !sweep_write)
+  else $error("lookup access during a sweep write");
+
+  // Read data only follows a read grant
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> $past(ack && !we))
+  else $error("rvalid without a read ack");
+
+  // Requests hold until granted
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> req && $stable(request))
+  else $error("update request changed or dropped before ack");
+
+  // Count cycles a request waits outside the sweep
+  always_ff @(posedge clk) begin
+    if (!rst_n || sweep || !req || ack) begin
+      wait_count <= '0;
+    end else begin
+      wait_count <= wait_count + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) req && !sweep |-> wait_count < WAIT_W'(SLOT_PERIOD))
+  else $error("update request waited more than a slot period");
+
+endmodule
+
+bind fhd_bank fhd_bank_chk #(
+    .REQUEST_W(1 + PORT_ADDR_W + WIDTH)
+) u_bank_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sweep       (slot.sweep),
+    .update_cycle(update_cycle),
+    .sweep_write (sweep_write),
+    .lookup_en   (lookup_en),
+    .req         (port.req),
+    .we          (port.we),
+    .request     ({port.we, port.addr, port.wdata}),
+    .ack         (port.ack),
+    .rvalid      (port.rvalid)
+);

@@ -1,0 +1,43 @@
+// Block allocation link between the route update engine and the allocator
+
+interface fhd_alloc_if;
+  import fhd_pkg::*;
+  import fhd_alloc_pkg::*;
+
+  // Block requests
+  logic                         req;
+  block_op_e                    op;
+  logic      [      POOL_W-1:0] pool;
+  logic      [     CLASS_W-1:0] size_class;
+  logic      [BLOCK_ADDR_W-1:0] base;
+  logic                         ack;
+  logic                         granted;
+  logic      [BLOCK_ADDR_W-1:0] grant_base;
+
+  // Free-list link words, carried over the update engine's bank ports
+  logic                         mem_req;
+  logic                         mem_we;
+  logic      [      POOL_W-1:0] mem_pool;
+  logic      [BLOCK_ADDR_W-1:0] mem_addr;
+  link_t                        mem_wdata;
+  logic                         mem_ack;
+  logic                         mem_rvalid;
+  link_t                        mem_rdata;
+
+  modport rupd(
+      output req, op, pool, size_class, base,
+      input ack, granted, grant_base,
+      input mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
+      output mem_ack, mem_rvalid, mem_rdata
+  );
+  modport alloc(
+      input req, op, pool, size_class, base,
+      output ack, granted, grant_base,
+      output mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
+      input mem_ack, mem_rvalid, mem_rdata
+  );
+  modport monitor(
+      input req, op, pool, size_class, base, ack, granted, grant_base,
+      input mem_req, mem_we, mem_pool, mem_addr, mem_wdata, mem_ack, mem_rvalid, mem_rdata
+  );
+endinterface

@@ -1,0 +1,85 @@
+// Table memory with lookup, update and sweep access
+
+module fhd_bank
+  import fhd_pkg::*;
+#(
+    parameter int unsigned ROWS = 1024,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned PORT_ADDR_W = 10,
+    parameter int unsigned OFFSET = OFS_PROBE,
+    parameter bit SWEPT = 1'b0,
+    parameter int unsigned SEED = 1,
+    localparam int unsigned ROW_ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    fhd_slot_if.unit               slot,
+    input  logic                   lookup_en,
+    // Node banks share one address width, and the smaller ones ignore the top bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [PORT_ADDR_W-1:0] lookup_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [WIDTH-1:0]       rdata,
+    fhd_bank_if.bank               port
+);
+
+  localparam logic [PHASE_W-1:0] UPDATE_PHASE = update_phase(OFFSET);
+
+  logic              update_cycle;
+  logic              sweep_write;
+  logic              ram_en;
+  logic              ram_we;
+  logic [ROW_ADDR_W-1:0] ram_addr;
+  logic [WIDTH-1:0]  ram_wdata;
+  logic              read_pending;
+
+  // Grant the update port in its own cycle only
+  assign update_cycle = (slot.phase == UPDATE_PHASE) && !slot.sweep;
+  assign port.ack = port.req && update_cycle;
+
+  // Sweep writes every row to zero while lookups are held off
+  assign sweep_write = SWEPT && slot.sweep && (32'(slot.sweep_row) < ROWS);
+
+  always_comb begin
+    ram_en = lookup_en;
+    ram_we = 1'b0;
+    ram_addr = ROW_ADDR_W'(lookup_addr);
+    ram_wdata = port.wdata;
+    if (sweep_write) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = ROW_ADDR_W'(slot.sweep_row);
+      ram_wdata = '0;
+    end else if (port.ack) begin
+      ram_en = 1'b1;
+      ram_we = port.we;
+      ram_addr = ROW_ADDR_W'(port.addr);
+    end
+  end
+
+  fhd_ram_sp #(
+      .ROWS(ROWS),
+      .WIDTH(WIDTH),
+      .SEED(SEED)
+  ) u_ram (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(ram_wdata),
+      .rdata(rdata)
+  );
+
+  // Return update read data one cycle after the grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else begin
+      read_pending <= port.ack && !port.we;
+    end
+  end
+
+  assign port.rvalid = read_pending;
+  assign port.rdata = rdata;
+
+endmodule
