@@ -1,0 +1,690 @@
+// Trie testbench classes
+
+package fhd_trie_tb_pkg;
+  import fhd_pkg::*;
+
+  typedef virtual fhd_trie_tb_if tb_vif_t;
+  typedef virtual fhd_bank_if #(
+      .ADDR_W(NODE_ADDR_W),
+      .DATA_W(NODE_W)
+  ) node_vif_t;
+
+  typedef bit [TRIE_KEY_W-1:0] trie_key_t;
+  typedef bit [NEXT_HOP_W-1:0] next_hop_t;
+  typedef bit [89:0] node_id_t;
+
+  localparam int unsigned REGIONS = 2;
+  localparam int unsigned RESULT_REGION_ROWS = 1 << 17;
+  localparam int unsigned MAX_ROOTS = 8;
+  localparam int unsigned REPORT_LIMIT = 10;
+
+  typedef struct {
+    int unsigned root;
+    int unsigned length;
+    trie_key_t   value;
+    next_hop_t   next_hop;
+  } prefix_t;
+
+  typedef struct {
+    int unsigned level;
+    int unsigned addr;
+    bit [NODE_W-1:0] word;
+  } node_write_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     root;
+    bit              root_valid;
+    trie_key_t       key;
+    bit              hit;
+    int unsigned     length;
+    next_hop_t       next_hop;
+    int signed       depth;
+  } expect_t;
+
+  // Keep the top bits of a key
+  function automatic trie_key_t length_mask(int unsigned length);
+    return {TRIE_KEY_W{1'b1}} << (TRIE_KEY_W - length);
+  endfunction
+
+  // Pick the stride bits of a key at one level
+  function automatic bit [STRIDE-1:0] level_bits(trie_key_t key, int unsigned level);
+    return STRIDE'(key >> (TRIE_KEY_W - STRIDE * (level + 1)));
+  endfunction
+
+  class tb_random;
+    local bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == 0) begin
+        state = 1;
+      end
+    endfunction
+
+    // Step a xorshift generator
+    function bit [63:0] next64();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_f491_4f6c_dd1d;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      return int'(next64() % 64'(limit));
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+
+    function trie_key_t key();
+      return trie_key_t'({next64(), next64()});
+    endfunction
+  endclass
+
+  class tb_node;
+    int unsigned                    root;
+    int unsigned                    level;
+    trie_key_t                      path;
+    bit          [INT_BITMAP_W-1:0] int_bitmap;
+    bit          [EXT_BITMAP_W-1:0] ext_bitmap;
+    next_hop_t                      int_hop    [INT_BITMAP_W];
+    next_hop_t                      ext_hop    [EXT_BITMAP_W];
+    int unsigned                    addr;
+
+    function new(int unsigned root, int unsigned level, trie_key_t path);
+      this.root = root;
+      this.level = level;
+      this.path = path;
+      int_bitmap = '0;
+      ext_bitmap = '0;
+      addr = 0;
+    endfunction
+  endclass
+
+  // Lays out a prefix set as node and result arrays
+  class tb_trie_builder;
+    tb_random    rng;
+    tb_node      nodes                 [node_id_t];
+    node_write_t node_writes           [   LEVELS] [$];
+    next_hop_t   results[int unsigned];
+    bit          root_used             [MAX_ROOTS];
+    int unsigned root_addr             [MAX_ROOTS];
+    int unsigned node_count;
+
+    function new(tb_random rng);
+      this.rng = rng;
+    endfunction
+
+    function node_id_t node_id(int unsigned root, int unsigned level, trie_key_t path);
+      return {16'(root), 8'(level), path};
+    endfunction
+
+    function tb_node get_node(int unsigned root, int unsigned level, trie_key_t path);
+      node_id_t id = node_id(root, level, path);
+      if (!nodes.exists(id)) begin
+        nodes[id] = new(root, level, path);
+      end
+      return nodes[id];
+    endfunction
+
+    // Mark a root in use even with no prefixes, so it walks an empty node
+    function void add_root(int unsigned root);
+      tb_node unused_node;
+      unused_node = get_node(root, 0, '0);
+      root_used[root] = 1'b1;
+    endfunction
+
+    // Set the bits of one prefix along its path
+    function void add(prefix_t prefix);
+      int unsigned last;
+      last = (prefix.length == TRIE_KEY_W) ? LEVELS - 1 : prefix.length / STRIDE;
+      add_root(prefix.root);
+      for (int unsigned level = 0; level <= last; level++) begin
+        tb_node node;
+        bit [STRIDE-1:0] child;
+        node  = get_node(prefix.root, level, prefix.value & length_mask(STRIDE * level));
+        child = level_bits(prefix.value, level);
+        if (level < last) begin
+          node.ext_bitmap[child] = 1'b1;
+        end else if (prefix.length == TRIE_KEY_W) begin
+          node.ext_bitmap[child] = 1'b1;
+          node.ext_hop[child] = prefix.next_hop;
+        end else begin
+          int unsigned relative;
+          int unsigned index;
+          relative = prefix.length - STRIDE * level;
+          index = (1 << relative) - 1 + int'(child >> (STRIDE - relative));
+          node.int_bitmap[index] = 1'b1;
+          node.int_hop[index] = prefix.next_hop;
+        end
+      end
+    endfunction
+
+    // Place arrays level by level from the region base
+    function void layout(int unsigned region);
+      tb_node      current     [     $];
+      tb_node      next_level  [     $];
+      int unsigned node_next   [LEVELS];
+      int unsigned node_end    [LEVELS];
+      int unsigned result_next;
+
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        node_next[level] = region * (LEVEL_ROWS[level] / REGIONS);
+        node_end[level]  = node_next[level] + LEVEL_ROWS[level] / REGIONS;
+        node_writes[level].delete();
+      end
+      result_next = region * RESULT_REGION_ROWS;
+      results.delete();
+      node_count = 0;
+
+      for (int unsigned root = 0; root < MAX_ROOTS; root++) begin
+        if (root_used[root]) begin
+          tb_node node = nodes[node_id(root, 0, '0)];
+          node.addr = node_next[0] + root;
+          root_addr[root] = node.addr;
+          current.push_back(node);
+        end
+      end
+
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        next_level.delete();
+        foreach (current[i]) begin
+          tb_node node = current[i];
+          node_t word;
+          int unsigned children = 0;
+          int unsigned result_rows = 0;
+
+          // Allocate the child array
+          word.child_base = CHILD_BASE_W'(rng.next64());
+          if (level < LEVELS - 1 && node.ext_bitmap != 0) begin
+            word.child_base = CHILD_BASE_W'(node_next[level+1]);
+            for (int unsigned child = 0; child < EXT_BITMAP_W; child++) begin
+              if (node.ext_bitmap[child]) begin
+                tb_node below;
+                trie_key_t path;
+                path = node.path | (trie_key_t'(child) << (TRIE_KEY_W - STRIDE * (level + 1)));
+                below = nodes[node_id(node.root, level+1, path)];
+                below.addr = node_next[level+1] + children;
+                next_level.push_back(below);
+                children++;
+              end
+            end
+            node_next[level+1] += children;
+            if (node_next[level+1] > node_end[level+1]) begin
+              $fatal(1, "level %0d region %0d is full", level + 1, region);
+            end
+          end
+
+          // Allocate the result array
+          word.result_base = RESULT_BASE_W'(rng.next64());
+          for (int unsigned index = 0; index < INT_BITMAP_W; index++) begin
+            if (node.int_bitmap[index]) begin
+              results[result_next+result_rows] = node.int_hop[index];
+              result_rows++;
+            end
+          end
+          if (level == LEVELS - 1) begin
+            for (int unsigned child = 0; child < EXT_BITMAP_W; child++) begin
+              if (node.ext_bitmap[child]) begin
+                results[result_next+result_rows] = node.ext_hop[child];
+                result_rows++;
+              end
+            end
+          end
+          if (result_rows > 0) begin
+            word.result_base = RESULT_BASE_W'(result_next);
+            result_next += result_rows;
+          end
+
+          word.int_bitmap = node.int_bitmap;
+          word.ext_bitmap = node.ext_bitmap;
+          node_writes[level].push_back('{level: level, addr: node.addr, word: word});
+          node_count++;
+        end
+        current = next_level;
+      end
+    endfunction
+  endclass
+
+  // Builds tables, drives walks and checks every best match
+  class tb_trie_test;
+    tb_vif_t                  tb;
+    node_vif_t                node_vif                    [  LEVELS];
+    tb_random                 rng;
+    int unsigned              passed;
+    int unsigned              failed;
+    int unsigned              rounds;
+    int unsigned              walks;
+
+    prefix_t                  prefixes                    [ REGIONS]               [MAX_ROOTS] [$];
+    bit                       root_used                   [ REGIONS]               [MAX_ROOTS];
+    int unsigned              root_addr                   [ REGIONS]               [MAX_ROOTS];
+    next_hop_t                results                     [ REGIONS][int unsigned];
+    expect_t                  pending                     [       $];
+    bit          [LEVELS-1:0] read_plan[longint unsigned];
+    next_hop_t                hop_next;
+    bit                       stop_monitor;
+    int unsigned              max_grant_wait;
+    int unsigned              check_region;
+    int unsigned              hits_by_level               [LEVELS+1];
+    int unsigned              misses;
+    int unsigned              rootless;
+
+    function new(tb_vif_t tb, node_vif_t node_vif[LEVELS], bit [63:0] seed);
+      this.tb = tb;
+      this.node_vif = node_vif;
+      rng = new(seed);
+      passed = 0;
+      failed = 0;
+      hop_next = 1;
+      max_grant_wait = 0;
+      rounds = 8;
+      walks = 3000;
+      void'($value$plusargs("rounds=%d", rounds));
+      void'($value$plusargs("walks=%d", walks));
+    endfunction
+
+    function void fail(string message);
+      failed++;
+      if (failed <= REPORT_LIMIT) begin
+        $display("FAIL cycle %0d: %s", tb.cycle, message);
+      end
+    endfunction
+
+    // Draw a length, mostly at level boundaries
+    function int unsigned draw_length();
+      if (rng.chance(60)) begin
+        int unsigned boundary;
+        int signed   length;
+        boundary = STRIDE * rng.below(LEVELS + 1);
+        length   = int'(boundary) + int'(rng.below(3)) - 1;
+        if (length < 0) begin
+          length = 0;
+        end
+        if (length > int'(TRIE_KEY_W)) begin
+          length = TRIE_KEY_W;
+        end
+        return length;
+      end
+      return rng.below(TRIE_KEY_W + 1);
+    endfunction
+
+    // Add a prefix unless the same one is present
+    function void add_prefix(int unsigned region, int unsigned root, int unsigned length,
+                             trie_key_t value);
+      prefix_t prefix;
+      value &= length_mask(length);
+      foreach (prefixes[region][root][i]) begin
+        if (prefixes[region][root][i].length == length &&
+            prefixes[region][root][i].value == value) begin
+          return;
+        end
+      end
+      prefix = '{root: root, length: length, value: value, next_hop: hop_next};
+      hop_next++;
+      prefixes[region][root].push_back(prefix);
+    endfunction
+
+    // Fill one region with random prefix sets
+    function void make_prefixes(int unsigned region, int unsigned round);
+      for (int unsigned root = 0; root < MAX_ROOTS; root++) begin
+        prefixes[region][root].delete();
+        root_used[region][root] = 1'b0;
+      end
+
+      // Root 0 nests a prefix of every length on one path
+      begin
+        trie_key_t base = rng.key();
+        for (int unsigned length = 0; length <= TRIE_KEY_W; length++) begin
+          if (round == 0 || rng.chance(50)) begin
+            add_prefix(region, 0, length, base);
+          end
+        end
+        root_used[region][0] = 1'b1;
+      end
+
+      // Root 1 stays empty and root 2 is left without a valid entry
+      root_used[region][1] = 1'b1;
+
+      // Other roots draw clustered random prefixes and a few deep groups
+      for (int unsigned root = 3; root < MAX_ROOTS; root++) begin
+        int unsigned count = 20 + rng.below(140);
+        root_used[region][root] = 1'b1;
+        repeat (3) begin
+          trie_key_t base = rng.key();
+          for (int unsigned length = STRIDE * (LEVELS - 1); length <= TRIE_KEY_W; length++) begin
+            if (rng.chance(50)) begin
+              add_prefix(region, root, length, base);
+            end
+          end
+          repeat (4) begin
+            add_prefix(region, root, TRIE_KEY_W, base ^ trie_key_t'(rng.below(1 << STRIDE)));
+          end
+        end
+        for (int unsigned i = 0; i < count; i++) begin
+          int unsigned length = draw_length();
+          trie_key_t   value = rng.key();
+          if (prefixes[region][root].size() > 0 && rng.chance(60)) begin
+            prefix_t near;
+            int unsigned keep;
+            near  = prefixes[region][root][rng.below(prefixes[region][root].size())];
+            keep  = rng.below(TRIE_KEY_W + 1);
+            value = (near.value & length_mask(keep)) | (value & ~length_mask(keep));
+          end
+          add_prefix(region, root, length, value);
+        end
+      end
+    endfunction
+
+    // Longest match by a plain scan
+    function void model_lookup(int unsigned region, int unsigned root, bit root_valid,
+                               trie_key_t key, output bit hit, output int unsigned length,
+                               output next_hop_t next_hop, output int signed depth);
+      hit = 1'b0;
+      length = 0;
+      next_hop = '0;
+      depth = -1;
+      if (!root_valid) begin
+        return;
+      end
+      depth = 0;
+      foreach (prefixes[region][root][i]) begin
+        prefix_t   prefix = prefixes[region][root][i];
+        int signed prefix_level;
+        if ((key & length_mask(
+                prefix.length
+            )) == prefix.value && (!hit || prefix.length > length)) begin
+          hit = 1'b1;
+          length = prefix.length;
+          next_hop = prefix.next_hop;
+        end
+
+        // Track how deep the walk goes along nodes this prefix created
+        prefix_level = (prefix.length == TRIE_KEY_W) ? LEVELS - 1 : prefix.length / STRIDE;
+        for (int signed level = prefix_level; level > depth; level--) begin
+          if ((key & length_mask(
+                  STRIDE * level
+              )) == (prefix.value & length_mask(
+                  STRIDE * level
+              ))) begin
+            depth = level;
+            break;
+          end
+        end
+      end
+    endfunction
+
+    // Write one level's node list through its update port
+    task automatic write_level(int unsigned level, node_write_t writes[$]);
+      node_vif_t port = node_vif[level];
+      @(negedge tb.clk);
+      foreach (writes[i]) begin
+        int unsigned wait_cycles = 0;
+        port.req   = 1'b1;
+        port.we    = 1'b1;
+        port.addr  = NODE_ADDR_W'(writes[i].addr);
+        port.wdata = writes[i].word;
+        do begin
+          @(negedge tb.clk);
+          wait_cycles++;
+        end while (!tb.ack_seen[level]);
+        if (wait_cycles > max_grant_wait) begin
+          max_grant_wait = wait_cycles;
+        end
+        if (wait_cycles > SLOT_PERIOD) begin
+          fail($sformatf("level %0d grant took %0d cycles", level, wait_cycles));
+        end
+      end
+      port.req = 1'b0;
+      port.we  = 1'b0;
+    endtask
+
+    // Build a region and write it on every level in parallel
+    task automatic build_region(int unsigned region, int unsigned round);
+      tb_trie_builder builder;
+      make_prefixes(region, round);
+      builder = new(rng);
+      for (int unsigned root = 0; root < MAX_ROOTS; root++) begin
+        if (root_used[region][root]) begin
+          builder.add_root(root);
+        end
+        foreach (prefixes[region][root][i]) begin
+          builder.add(prefixes[region][root][i]);
+        end
+      end
+      builder.layout(region);
+      root_addr[region] = builder.root_addr;
+      results[region]   = builder.results;
+
+      fork
+        begin
+          for (int unsigned level = 0; level < LEVELS; level++) begin
+            automatic int unsigned level_copy = level;
+            automatic node_write_t writes[$] = builder.node_writes[level];
+            fork
+              write_level(level_copy, writes);
+            join_none
+          end
+          wait fork;
+        end
+      join
+
+      begin
+        int unsigned count = 0;
+        for (int unsigned root = 0; root < MAX_ROOTS; root++) begin
+          count += prefixes[region][root].size();
+        end
+        $display("  region %0d built: %0d prefixes, %0d nodes, %0d results", region, count,
+                 builder.node_count, builder.results.size());
+      end
+    endtask
+
+    // Pick a key near a prefix, at its ends, beside it or at random
+    function trie_key_t draw_key(int unsigned region, int unsigned root);
+      trie_key_t   key = rng.key();
+      int unsigned size = prefixes[region][root].size();
+      int unsigned choice = rng.below(100);
+      if (size > 0 && choice < 80) begin
+        prefix_t   prefix = prefixes[region][root][rng.below(size)];
+        trie_key_t mask = length_mask(prefix.length);
+        if (choice < 30) begin
+          key = prefix.value | (key & ~mask);
+        end else if (choice < 45) begin
+          key = prefix.value;
+        end else if (choice < 60) begin
+          key = prefix.value | ~mask;
+        end else if (prefix.length > 0) begin
+          key = prefix.value | (key & ~mask);
+          key[TRIE_KEY_W-prefix.length] = ~key[TRIE_KEY_W-prefix.length];
+        end
+      end
+      return key;
+    endfunction
+
+    // Drive walks at up to five of six cycles, with an optional reset pulse
+    task automatic drive_walks(int unsigned region, int unsigned count, int signed reset_at);
+      int unsigned issued = 0;
+      bit after_reset = 1'b0;
+      while (issued < count) begin
+        @(negedge tb.clk);
+        tb.key_valid = 1'b0;
+        if (reset_at >= 0 && issued == reset_at) begin
+          int unsigned hold = 1 + rng.below(8);
+          reset_at = -1;
+          $display("  reset for %0d cycles after %0d walks", hold, issued);
+          tb.rst_n = 1'b0;
+          @(negedge tb.clk);
+          pending.delete();
+          read_plan.delete();
+          repeat (hold) @(negedge tb.clk);
+          tb.rst_n = 1'b1;
+          after_reset = 1'b1;
+        end
+        if (tb.phase != GAP_PHASE && (after_reset || rng.chance(90))) begin
+          expect_t entry;
+          int unsigned root = rng.below(MAX_ROOTS);
+          bit root_valid = root_used[region][root] && rng.chance(95);
+          entry.cycle = tb.cycle;
+          entry.root = root;
+          entry.root_valid = root_valid;
+          entry.key = draw_key(region, root);
+          model_lookup(region, root, root_valid, entry.key, entry.hit, entry.length, entry.next_hop,
+                       entry.depth);
+          for (int signed level = 0; level <= entry.depth; level++) begin
+            read_plan[tb.cycle+OFS_LEVEL0+LEVEL_CYCLES*level][level] = 1'b1;
+          end
+          if (!root_valid) begin
+            rootless++;
+          end else if (!entry.hit) begin
+            misses++;
+          end else begin
+            hits_by_level[entry.length/STRIDE]++;
+          end
+          tb.key_valid = 1'b1;
+          tb.root_valid = root_valid;
+          tb.root_ptr = root_valid ? ROOT_PTR_W'(root_addr[region][root])
+              : ROOT_PTR_W'(rng.next64());
+          tb.trie_key = entry.key;
+          pending.push_back(entry);
+          issued++;
+          after_reset = 1'b0;
+        end
+      end
+      @(negedge tb.clk);
+      tb.key_valid = 1'b0;
+    endtask
+
+    // Compare every best match with the model
+    task automatic monitor();
+      forever begin
+        @(negedge tb.clk);
+        if (stop_monitor) begin
+          break;
+        end
+
+        // Check node reads against the walk depth
+        if (tb.rst_n) begin
+          bit [LEVELS-1:0] planned = '0;
+          if (read_plan.exists(tb.cycle)) begin
+            planned = read_plan[tb.cycle];
+            read_plan.delete(tb.cycle);
+          end
+          if (tb.read_en != planned) begin
+            fail($sformatf("node reads %b, expected %b", tb.read_en, planned));
+          end
+        end
+
+        if (tb.best_valid) begin
+          expect_t entry;
+          if (pending.size() == 0) begin
+            fail("best match with no walk in flight");
+            continue;
+          end
+          entry = pending.pop_front();
+          if (tb.cycle - entry.cycle != OFS_RESULT) begin
+            fail($sformatf("latency %0d, expected %0d", tb.cycle - entry.cycle, OFS_RESULT));
+          end else if (tb.best_hit != entry.hit) begin
+            fail($sformatf(
+                 "root %0d key %h: hit %0d, expected %0d (length %0d)",
+                 entry.root,
+                 entry.key,
+                 tb.best_hit,
+                 entry.hit,
+                 entry.length
+                 ));
+          end else if (entry.hit && !results[check_region].exists(int'(tb.best_ptr))) begin
+            fail($sformatf(
+                 "root %0d key %h: pointer %h outside the result arrays",
+                 entry.root,
+                 entry.key,
+                 tb.best_ptr
+                 ));
+          end else if (entry.hit && results[check_region][int'(tb.best_ptr)] != entry.next_hop)
+          begin
+            fail($sformatf(
+                 "root %0d key %h: next hop %0d, expected %0d (length %0d)",
+                 entry.root,
+                 entry.key,
+                 results[check_region][int'(tb.best_ptr)],
+                 entry.next_hop,
+                 entry.length
+                 ));
+          end else begin
+            passed++;
+          end
+        end
+      end
+    endtask
+
+    // Wait for the walks in flight to leave
+    task automatic drain();
+      int unsigned idle = 0;
+      while (pending.size() > 0 && idle < 2 * OFS_RESULT) begin
+        @(negedge tb.clk);
+        idle++;
+      end
+      if (pending.size() > 0) begin
+        fail($sformatf("%0d walks never returned", pending.size()));
+        pending.delete();
+      end
+    endtask
+
+    task automatic run();
+      tb.key_valid = 1'b0;
+      tb.rst_n = 1'b0;
+      repeat (10) @(negedge tb.clk);
+      tb.rst_n = 1'b1;
+      stop_monitor = 1'b0;
+      fork
+        monitor();
+      join_none
+
+      $display("round 0: building region 0 with no traffic");
+      build_region(0, 0);
+
+      // Walk one region while the next round is written into the other
+      for (int unsigned round = 0; round < rounds; round++) begin
+        int unsigned region = round % REGIONS;
+        int unsigned failed_before = failed;
+        int unsigned passed_before = passed;
+        check_region = region;
+        $display("round %0d: %0d walks on region %0d", round, walks, region);
+        fork
+          drive_walks(region, walks, -1);
+          if (round + 1 < rounds) begin
+            build_region((round + 1) % REGIONS, round + 1);
+          end
+        join
+        drain();
+        $display("round %0d: %0d passed, %0d failed", round, passed - passed_before,
+                 failed - failed_before);
+      end
+
+      // Reset in mid-traffic, then walk again from the first cycle
+      begin
+        int unsigned region = (rounds - 1) % REGIONS;
+        int unsigned passed_before = passed;
+        int unsigned failed_before = failed;
+        check_region = region;
+        $display("reset round: %0d walks on region %0d", walks, region);
+        drive_walks(region, walks, int'(walks / 2));
+        drain();
+        $display("reset round: %0d passed, %0d failed", passed - passed_before,
+                 failed - failed_before);
+      end
+
+      stop_monitor = 1'b1;
+      @(negedge tb.clk);
+      $display("longest update grant wait: %0d cycles", max_grant_wait);
+      $display("walks without a root: %0d, misses: %0d", rootless, misses);
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        $display("hits on lengths %0d to %0d: %0d", STRIDE * level, STRIDE * level + STRIDE - 1,
+                 hits_by_level[level]);
+      end
+      $display("hits on length %0d: %0d", TRIE_KEY_W, hits_by_level[LEVELS]);
+    endtask
+  endclass
+
+endpackage
