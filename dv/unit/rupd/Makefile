@@ -1,0 +1,69 @@
+# Route update and allocator unit testbenches
+
+REPO ?= $(abspath ../../..)
+BUILD ?= $(REPO)/build/unit/rupd
+SEED ?= 1
+COMMANDS ?= 3000
+OPERATIONS ?= 20000
+
+SHELL := /bin/bash
+
+COMMON := \
+	$(REPO)/rtl/fhd_pkg.sv \
+	$(REPO)/rtl/fhd_alloc_pkg.sv \
+	$(REPO)/rtl/fhd_stat_if.sv \
+	$(REPO)/rtl/fhd_alloc_if.sv \
+	$(REPO)/rtl/fhd_alloc_defer.sv \
+	$(REPO)/rtl/fhd_alloc.sv \
+	$(REPO)/rtl/chk/fhd_alloc_chk.sv
+
+RUPD := \
+	$(COMMON) \
+	$(REPO)/rtl/fhd_slot_if.sv \
+	$(REPO)/rtl/fhd_bank_if.sv \
+	$(REPO)/rtl/fhd_cmd_if.sv \
+	$(REPO)/rtl/fhd_ram_sp.sv \
+	$(REPO)/rtl/fhd_bank.sv \
+	$(REPO)/rtl/fhd_rupd_port_mux.sv \
+	$(REPO)/rtl/fhd_rupd.sv \
+	$(REPO)/rtl/chk/fhd_rupd_chk.sv \
+	$(CURDIR)/fhd_rupd_tb.sv
+
+ALLOC := \
+	$(COMMON) \
+	$(CURDIR)/fhd_alloc_tb.sv
+
+VERILATOR_FLAGS := --binary --timing --assert -j 0 -O2 \
+	--x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style
+
+RUN_FLAGS := +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: run build clean
+
+# Run both benches, then add up their closing lines
+run: build
+	@echo "rupd unit: inserts and replaces into full pools, then small pools, seed $(SEED)"
+	-@cd $(BUILD) && ./rupd/Vfhd_rupd_tb $(RUN_FLAGS) +commands=$(COMMANDS) 2>&1 | tee rupd.log
+	@echo "alloc unit: random block operations, seed $(SEED)"
+	-@cd $(BUILD) && ./alloc/Vfhd_alloc_tb $(RUN_FLAGS) +operations=$(OPERATIONS) 2>&1 | tee alloc.log
+	@cat $(BUILD)/rupd.log $(BUILD)/alloc.log \
+	  | awk '/^[0-9]+ passed, [0-9]+ failed$$/ { p += $$1; f += $$3; n++ } \
+	         END { print p " passed, " f " failed"; exit (n != 2 || f != 0) }'
+
+build:
+	@mkdir -p $(BUILD)
+	@$(MAKE) -s -j 2 $(BUILD)/rupd/Vfhd_rupd_tb $(BUILD)/alloc/Vfhd_alloc_tb
+
+$(BUILD)/rupd/Vfhd_rupd_tb: $(RUPD)
+	@echo "building the rupd bench"
+	@verilator $(VERILATOR_FLAGS) $(RUPD) --top-module fhd_rupd_tb -Mdir $(BUILD)/rupd \
+	  > $(BUILD)/rupd.build.log 2>&1 || { tail -20 $(BUILD)/rupd.build.log; exit 1; }
+
+$(BUILD)/alloc/Vfhd_alloc_tb: $(ALLOC)
+	@echo "building the allocator bench"
+	@verilator $(VERILATOR_FLAGS) $(ALLOC) --top-module fhd_alloc_tb -Mdir $(BUILD)/alloc \
+	  > $(BUILD)/alloc.build.log 2>&1 || { tail -20 $(BUILD)/alloc.build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)

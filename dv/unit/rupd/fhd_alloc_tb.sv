@@ -1,0 +1,298 @@
+// Block allocator unit testbench
+
+module fhd_alloc_tb
+  import fhd_pkg::*;
+  import fhd_alloc_pkg::*;
+;
+
+  localparam int unsigned TB_POOL_ROWS[POOLS] = '{
+      16,
+      200,
+      200,
+      200,
+      200,
+      200,
+      200,
+      200,
+      200,
+      200,
+      200,
+      400
+  };
+  localparam int unsigned MEMORY_ROWS = 512;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [PHASE_W-1:0] phase;
+
+  fhd_alloc_if link ();
+  fhd_stat_if stat ();
+
+  always #1 clk = !clk;
+
+  fhd_alloc #(
+      .POOL_ROWS(TB_POOL_ROWS)
+  ) u_alloc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .link (link),
+      .stat (stat)
+  );
+
+  assign stat.stash_used = '0;
+
+  // Bank model: each pool is granted one cycle in six, reads return a cycle later
+  link_t memory[POOLS][MEMORY_ROWS];
+  logic read_pending;
+  link_t read_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= '0;
+      read_pending <= 1'b0;
+    end else begin
+      phase <= (phase == PHASE_W'(SLOT_PERIOD - 1)) ? '0 : phase + 1'b1;
+      read_pending <= link.mem_req && link.mem_ack && !link.mem_we;
+      if (link.mem_req && link.mem_ack) begin
+        if (link.mem_we) begin
+          memory[link.mem_pool][link.mem_addr] <= link.mem_wdata;
+        end
+        read_data <= memory[link.mem_pool][link.mem_addr];
+      end
+    end
+  end
+
+  assign link.mem_ack = link.mem_req && (32'(phase) == 32'(link.mem_pool) % SLOT_PERIOD);
+  assign link.mem_rvalid = read_pending;
+  assign link.mem_rdata = read_data;
+
+  // Reference allocator: bump pointers and LIFO lists, split largest piece first
+  int unsigned bump[POOLS];
+  int unsigned lists[POOLS][SIZE_CLASSES][$];
+  block_t deferred[$];
+  block_t live[$];
+  bit owned[POOLS][MEMORY_ROWS];
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned grants = 0;
+  int unsigned splits = 0;
+  int unsigned refusals = 0;
+  int unsigned released = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL %s", what);
+      end
+    end
+  endfunction
+
+  function automatic bit model_take(input int unsigned pool, input int unsigned size_class,
+                                    output int unsigned base);
+    int unsigned size;
+    size = CLASS_SIZE[size_class];
+    if (lists[pool][size_class].size() != 0) begin
+      base = lists[pool][size_class].pop_back();
+      return 1'b1;
+    end
+    if (bump[pool] + size <= TB_POOL_ROWS[pool]) begin
+      base = bump[pool];
+      bump[pool] += size;
+      return 1'b1;
+    end
+    for (int unsigned larger = size_class + 1; larger < SIZE_CLASSES; larger++) begin
+      if (lists[pool][larger].size() != 0) begin
+        int unsigned tail;
+        int unsigned addr;
+        base = lists[pool][larger].pop_back();
+        tail = CLASS_SIZE[larger] - size;
+        addr = base + size;
+        while (tail != 0) begin
+          int unsigned piece;
+          piece = 0;
+          for (int unsigned fit = 0; fit < SIZE_CLASSES; fit++) begin
+            if (CLASS_SIZE[fit] <= tail) begin
+              piece = fit;
+            end
+          end
+          lists[pool][piece].push_back(addr);
+          addr += CLASS_SIZE[piece];
+          tail -= CLASS_SIZE[piece];
+          splits++;
+        end
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned model_free_words(input int unsigned pool);
+    int unsigned words;
+    words = TB_POOL_ROWS[pool] - bump[pool];
+    for (int unsigned size_class = 0; size_class < SIZE_CLASSES; size_class++) begin
+      words += lists[pool][size_class].size() * CLASS_SIZE[size_class];
+    end
+    return words;
+  endfunction
+
+  // Apply releases in the order the allocator makes them
+  always @(posedge clk) begin
+    if (rst_n && u_alloc.defer_pop) begin
+      block_t block;
+      block = deferred.pop_front();
+      check(block == u_alloc.defer_head, "release order");
+      lists[block.pool][block.size_class].push_back(block.base);
+      for (int unsigned word = 0; word < CLASS_SIZE[block.size_class]; word++) begin
+        owned[block.pool][block.base+word] = 1'b0;
+      end
+      released++;
+    end
+  end
+
+  // Present one block request and hold it until the allocator answers
+  task automatic request(input block_op_e op, input block_t block, output logic granted,
+                         output logic [BLOCK_ADDR_W-1:0] grant_base);
+    @(negedge clk);
+    link.req = 1'b1;
+    link.op = op;
+    link.pool = block.pool;
+    link.size_class = block.size_class;
+    link.base = block.base;
+    do begin
+      @(posedge clk);
+    end while (!link.ack);
+    granted = link.granted;
+    grant_base = link.grant_base;
+    @(negedge clk);
+    link.req = 1'b0;
+  endtask
+
+  task automatic give_back(input block_op_e op, input block_t block);
+    logic granted;
+    logic [BLOCK_ADDR_W-1:0] grant_base;
+    request(op, block, granted, grant_base);
+  endtask
+
+  task automatic take(input int unsigned pool, input int unsigned size_class);
+    block_t block;
+    logic granted;
+    logic [BLOCK_ADDR_W-1:0] grant_base;
+    int unsigned expected_base;
+    bit expected_grant;
+    bit overlap;
+    block = '{pool: POOL_W'(pool), base: '0, size_class: CLASS_W'(size_class)};
+    request(BLOCK_TAKE, block, granted, grant_base);
+    expected_grant = model_take(pool, size_class, expected_base);
+    check(granted == expected_grant && (!expected_grant || grant_base == expected_base), $sformatf(
+          "take pool %0d class %0d: granted %0d at %0d, model %0d at %0d",
+          pool,
+          size_class,
+          granted,
+          grant_base,
+          expected_grant,
+          expected_base
+          ));
+    if (granted) begin
+      block.base = grant_base;
+      overlap = 1'b0;
+      for (int unsigned word = 0; word < CLASS_SIZE[size_class]; word++) begin
+        overlap |= owned[pool][block.base+word];
+        owned[pool][block.base+word] = 1'b1;
+      end
+      check(!overlap && 32'(block.base) + CLASS_SIZE[size_class] <= TB_POOL_ROWS[pool], $sformatf(
+            "take pool %0d: block %0d overlaps or passes the end", pool, block.base));
+      live.push_back(block);
+      grants++;
+    end else begin
+      refusals++;
+    end
+  endtask
+
+  initial begin
+    int unsigned operations;
+    link.req = 1'b0;
+    link.op = BLOCK_TAKE;
+    link.pool = '0;
+    link.size_class = '0;
+    link.base = '0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      bump[pool] = 0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    operations = 20000;
+    void'($value$plusargs("operations=%d", operations));
+    $display("random: %0d block operations", operations);
+    for (int unsigned count = 1; count <= operations; count++) begin
+      int unsigned pick;
+      pick = $urandom_range(99, 0);
+      if (pick < 50 || live.size() == 0) begin
+        int unsigned pool;
+        int unsigned size_class;
+        pool = $urandom_range(POOLS - 1, 0);
+        size_class = $urandom_range(pool_classes(pool) - 1, 0);
+        if ($urandom_range(1, 0) == 0) begin
+          size_class = $urandom_range((pool_classes(pool) > 8) ? 7 : pool_classes(pool) - 1, 0);
+        end
+        take(pool, size_class);
+      end else begin
+        int unsigned index;
+        block_t block;
+        index = $urandom_range(live.size() - 1, 0);
+        block = live[index];
+        live.delete(index);
+        if (pick < 70) begin
+          give_back(BLOCK_FREE, block);
+          lists[block.pool][block.size_class].push_back(block.base);
+          for (int unsigned word = 0; word < CLASS_SIZE[block.size_class]; word++) begin
+            owned[block.pool][block.base+word] = 1'b0;
+          end
+        end else begin
+          deferred.push_back(block);
+          give_back(BLOCK_DEFER, block);
+        end
+      end
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        check(stat.pool_free[pool] == POOL_FREE_W'(model_free_words(pool)), $sformatf(
+              "pool %0d: %0d free words, model %0d",
+              pool,
+              stat.pool_free[pool],
+              model_free_words(
+                  pool
+              )
+              ));
+      end
+      if (count % 2000 == 0) begin
+        $display(
+            "random %0d: %0d granted, %0d refused, %0d split pieces, %0d released, %0d passed, %0d failed",
+            count, grants, refusals, splits, released, passed, failed);
+      end
+    end
+
+    // Drain the deferred queue, then return every live block
+    repeat (200) @(posedge clk);
+    check(deferred.size() == 0, $sformatf("%0d blocks still deferred", deferred.size()));
+    while (live.size() != 0) begin
+      block_t block;
+      block = live.pop_front();
+      give_back(BLOCK_FREE, block);
+      lists[block.pool][block.size_class].push_back(block.base);
+    end
+    repeat (20) @(posedge clk);
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      check(stat.pool_free[pool] == POOL_FREE_W'(TB_POOL_ROWS[pool]), $sformatf(
+            "pool %0d: %0d of %0d words free at the end",
+            pool,
+            stat.pool_free[pool],
+            TB_POOL_ROWS[pool]
+            ));
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,825 @@
+// Route update unit testbench
+
+module fhd_rupd_bench
+  import fhd_pkg::*;
+  import fhd_alloc_pkg::*;
+#(
+    parameter bit SMALL_POOLS = 1'b0
+) (
+    input  logic        start,
+    output logic        finished,
+    output int unsigned passed,
+    output int unsigned failed
+);
+
+  localparam int unsigned SMALL_ROWS[POOLS] = '{4, 16, 16, 16, 24, 24, 24, 8, 8, 8, 8, 48};
+  localparam int unsigned TB_POOL_ROWS[POOLS] = SMALL_POOLS ? SMALL_ROWS : POOL_ROWS_DEFAULT;
+
+  typedef struct {
+    logic [VRF_W-1:0]        vrf;
+    family_e                 family;
+    logic [PREFIX_LEN_W-1:0] length;
+    logic [ADDR_W-1:0]       addr;
+    logic [NEXT_HOP_W-1:0]   next_hop;
+  } route_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [PHASE_W-1:0] phase;
+  int unsigned since_publish;
+
+  fhd_slot_if slot ();
+  fhd_cmd_if route_cmd ();
+  fhd_stat_if stat ();
+  fhd_alloc_if alloc_link ();
+  fhd_bank_if #(
+      .ADDR_W(ROOT_INDEX_W),
+      .DATA_W(ROOT_W)
+  ) root_port ();
+  fhd_bank_if #(
+      .ADDR_W(NODE_ADDR_W),
+      .DATA_W(NODE_W)
+  ) node_port[LEVELS] ();
+  fhd_bank_if #(
+      .ADDR_W(RESULT_ADDR_W),
+      .DATA_W(RESULT_W)
+  ) result_port ();
+
+  logic [ROOT_W-1:0] root_rdata;
+  logic [NODE_W-1:0] node_rdata[LEVELS];
+  logic [RESULT_W-1:0] result_rdata;
+
+  always #1 clk = !clk;
+
+  // Slot phase and fence as fhd_ctl drives them, without lookups
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= '0;
+      since_publish <= PUBLISH_FENCE;
+    end else begin
+      phase <= (phase == PHASE_W'(SLOT_PERIOD - 1)) ? '0 : phase + 1'b1;
+      if (route_cmd.publish) begin
+        since_publish <= 0;
+      end else if (since_publish < PUBLISH_FENCE) begin
+        since_publish <= since_publish + 1;
+      end
+    end
+  end
+
+  assign slot.phase = phase;
+  assign stat.stash_used = '0;
+  assign route_cmd.fence_open = (since_publish >= PUBLISH_FENCE);
+
+  fhd_bank #(
+      .ROWS(ROOT_ROWS),
+      .WIDTH(ROOT_W),
+      .PORT_ADDR_W(ROOT_INDEX_W),
+      .OFFSET(OFS_ROOT),
+      .SWEPT(1'b1),
+      .SEED(1)
+  ) u_root (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot(slot),
+      .lookup_en(1'b0),
+      .lookup_addr('0),
+      .rdata(root_rdata),
+      .port(root_port)
+  );
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    fhd_bank #(
+        .ROWS(LEVEL_ROWS[level]),
+        .WIDTH(NODE_W),
+        .PORT_ADDR_W(NODE_ADDR_W),
+        .OFFSET(OFS_LEVEL0 + LEVEL_CYCLES * level),
+        .SEED(2 + level)
+    ) u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .slot(slot),
+        .lookup_en(1'b0),
+        .lookup_addr('0),
+        .rdata(node_rdata[level]),
+        .port(node_port[level])
+    );
+  end
+
+  fhd_bank #(
+      .ROWS(RESULT_ROWS),
+      .WIDTH(RESULT_W),
+      .PORT_ADDR_W(RESULT_ADDR_W),
+      .OFFSET(OFS_RESULT),
+      .SEED(20)
+  ) u_result (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot(slot),
+      .lookup_en(1'b0),
+      .lookup_addr('0),
+      .rdata(result_rdata),
+      .port(result_port)
+  );
+
+  fhd_rupd u_rupd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd(route_cmd),
+      .root_port(root_port),
+      .node_port(node_port),
+      .result_port(result_port),
+      .alloc(alloc_link)
+  );
+
+  fhd_alloc #(
+      .POOL_ROWS(TB_POOL_ROWS)
+  ) u_alloc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .link (alloc_link),
+      .stat (stat)
+  );
+
+  // Reference model and scoreboard
+  route_t routes[$];
+  int unsigned publishes = 0;
+  longint unsigned busy_cycles = 0;
+  longint unsigned timed_commands = 0;
+  int unsigned slowest = 0;
+
+  int unsigned grants = 0;
+  int unsigned refusals = 0;
+  int unsigned pops = 0;
+  int unsigned pushes = 0;
+  int unsigned returns = 0;
+  int unsigned releases = 0;
+
+  // Count publishing writes and allocator events
+  always_ff @(posedge clk) begin
+    if (route_cmd.publish) begin
+      publishes <= publishes + 1;
+    end
+    if (alloc_link.req && alloc_link.ack && alloc_link.op == BLOCK_TAKE) begin
+      if (alloc_link.granted) begin
+        grants <= grants + 1;
+      end else begin
+        refusals <= refusals + 1;
+      end
+    end
+    if (alloc_link.req && alloc_link.ack && alloc_link.op == BLOCK_FREE) begin
+      returns <= returns + 1;
+    end
+    if (alloc_link.mem_req && alloc_link.mem_ack) begin
+      if (alloc_link.mem_we) begin
+        pushes <= pushes + 1;
+      end else begin
+        pops <= pops + 1;
+      end
+    end
+    if (u_alloc.defer_pop) begin
+      releases <= releases + 1;
+    end
+  end
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL %s", what);
+      end
+    end
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] mask_addr(
+      input family_e family, input logic [PREFIX_LEN_W-1:0] length, input logic [ADDR_W-1:0] addr);
+    int unsigned width;
+    logic [ADDR_W-1:0] result;
+    width  = (family == FAMILY_V6) ? ADDR_W : V4_ADDR_W;
+    result = '0;
+    for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
+      if (bit_index >= width - length) begin
+        result[bit_index] = addr[bit_index];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic bit covers(input route_t route, input logic [VRF_W-1:0] vrf,
+                                input family_e family, input logic [ADDR_W-1:0] addr);
+    return route.vrf == vrf && route.family == family &&
+        mask_addr(family, route.length, addr) == route.addr;
+  endfunction
+
+  function automatic int find_route(input route_t route);
+    foreach (routes[index]) begin
+      if (routes[index].vrf == route.vrf && routes[index].family == route.family
+          && routes[index].length == route.length && routes[index].addr == route.addr) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Linear longest-prefix scan
+  function automatic bit model_lookup(input logic [VRF_W-1:0] vrf, input family_e family,
+                                      input logic [ADDR_W-1:0] addr,
+                                      output logic [NEXT_HOP_W-1:0] next_hop);
+    int best_length = -1;
+    next_hop = '0;
+    foreach (routes[index]) begin
+      if (covers(
+              routes[index], vrf, family, addr
+          ) && int'(routes[index].length) > best_length) begin
+        best_length = routes[index].length;
+        next_hop = routes[index].next_hop;
+      end
+    end
+    return best_length >= 0;
+  endfunction
+
+  // Table memories, read straight from the RAM models
+  function automatic node_t read_node(input int unsigned level, input int unsigned addr);
+    case (level)
+      0: return g_level[0].u_bank.u_ram.mem[addr];
+      1: return g_level[1].u_bank.u_ram.mem[addr];
+      2: return g_level[2].u_bank.u_ram.mem[addr];
+      3: return g_level[3].u_bank.u_ram.mem[addr];
+      4: return g_level[4].u_bank.u_ram.mem[addr];
+      5: return g_level[5].u_bank.u_ram.mem[addr];
+      6: return g_level[6].u_bank.u_ram.mem[addr];
+      7: return g_level[7].u_bank.u_ram.mem[addr];
+      8: return g_level[8].u_bank.u_ram.mem[addr];
+      9: return g_level[9].u_bank.u_ram.mem[addr];
+      default: return g_level[10].u_bank.u_ram.mem[addr];
+    endcase
+  endfunction
+
+  function automatic int unsigned ones(input logic [63:0] bits);
+    int unsigned count = 0;
+    for (int unsigned index = 0; index < 64; index++) begin
+      count += bits[index];
+    end
+    return count;
+  endfunction
+
+  // Independent trie walk over the stored tables
+  function automatic bit trie_lookup(input logic [VRF_W-1:0] vrf, input family_e family,
+                                     input logic [ADDR_W-1:0] addr,
+                                     output logic [NEXT_HOP_W-1:0] next_hop);
+    root_t root;
+    logic [65:0] trie_key;
+    int unsigned ptr;
+    bit found;
+    int unsigned best;
+    node_t node;
+    int unsigned chunk;
+    root = u_root.u_ram.mem[{family, vrf}];
+    next_hop = '0;
+    if (!root.valid) begin
+      return 1'b0;
+    end
+    trie_key = (family == FAMILY_V6) ? addr[127:62] : {5'b0, addr[31:0], 29'b0};
+    ptr = root.ptr;
+    found = 1'b0;
+    best = 0;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      node  = read_node(level, ptr);
+      chunk = trie_key[65-6*level-:6];
+      if (level == LEVELS - 1 && node.ext_bitmap[chunk]) begin
+        found = 1'b1;
+        best = node.result_base + ones(64'(node.int_bitmap)) +
+            ones(node.ext_bitmap & ((64'd1 << chunk) - 1));
+        break;
+      end
+      for (int relative = 5; relative >= 0; relative--) begin
+        int unsigned position;
+        position = (1 << relative) - 1 + (chunk >> (6 - relative));
+        if (node.int_bitmap[position]) begin
+          found = 1'b1;
+          best  = node.result_base + ones(64'(node.int_bitmap) & ((64'd1 << position) - 1));
+          break;
+        end
+      end
+      if (level == LEVELS - 1 || !node.ext_bitmap[chunk]) begin
+        break;
+      end
+      ptr = node.child_base + ones(node.ext_bitmap & ((64'd1 << chunk) - 1));
+    end
+    if (found) begin
+      next_hop = u_result.u_ram.mem[best];
+    end
+    return found;
+  endfunction
+
+  function automatic void check_lookup(input logic [VRF_W-1:0] vrf, input family_e family,
+                                       input logic [ADDR_W-1:0] addr);
+    logic [NEXT_HOP_W-1:0] expected;
+    logic [NEXT_HOP_W-1:0] actual;
+    bit expected_hit;
+    bit actual_hit;
+    expected_hit = model_lookup(vrf, family, addr, expected);
+    actual_hit   = trie_lookup(vrf, family, addr, actual);
+    check(expected_hit == actual_hit && expected == actual, $sformatf(
+          "lookup vrf %0d family %0d addr %h: trie %0d/%h model %0d/%h",
+          vrf,
+          family,
+          addr,
+          actual_hit,
+          actual,
+          expected_hit,
+          expected
+          ));
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] last_addr(input route_t route);
+    int unsigned width;
+    logic [ADDR_W-1:0] result;
+    width  = (route.family == FAMILY_V6) ? ADDR_W : V4_ADDR_W;
+    result = route.addr;
+    for (int unsigned bit_index = 0; bit_index < width - route.length; bit_index++) begin
+      result[bit_index] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // Look up the first and last address of every route and random addresses near them
+  function automatic void check_all(input int unsigned random_per_route);
+    foreach (routes[index]) begin
+      check_lookup(routes[index].vrf, routes[index].family, routes[index].addr);
+      check_lookup(routes[index].vrf, routes[index].family, last_addr(routes[index]));
+      for (int unsigned count = 0; count < random_per_route; count++) begin
+        logic [ADDR_W-1:0] addr;
+        addr = routes[index].addr ^
+            {$urandom, $urandom, $urandom, $urandom} >> $urandom_range(127, 0);
+        if (routes[index].family == FAMILY_V4) begin
+          addr[ADDR_W-1:V4_ADDR_W] = '0;
+        end
+        check_lookup(routes[index].vrf, routes[index].family, addr);
+      end
+    end
+  endfunction
+
+  function automatic cmd_t route_command(input opcode_e opcode, input route_t route);
+    cmd_t command;
+    command = '0;
+    command.opcode = opcode;
+    command.vrf = route.vrf;
+    command.family = route.family;
+    command.length = route.length;
+    command.next_hop = route.next_hop;
+    command.addr = route.addr;
+    return command;
+  endfunction
+
+  // Hand a command to the engine
+  task automatic send(input cmd_t command);
+    @(negedge clk);
+    route_cmd.valid = 1'b1;
+    route_cmd.cmd   = command;
+    do begin
+      @(posedge clk);
+    end while (!route_cmd.ready);
+    @(negedge clk);
+    route_cmd.valid = 1'b0;
+    route_cmd.cmd   = cmd_t'($urandom);
+  endtask
+
+  // Run one command and count its cycles and publishing writes
+  task automatic execute(input cmd_t command, output logic complete, output status_e status,
+                         output int unsigned cycles, output int unsigned published);
+    int unsigned publishes_before;
+    publishes_before = publishes;
+    send(command);
+    cycles = 1;
+    while (!route_cmd.done && cycles < 4000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    complete = route_cmd.done;
+    status   = route_cmd.status;
+    @(posedge clk);
+    #0;
+    published = publishes - publishes_before;
+  endtask
+
+  // Run one command and compare its status
+  task automatic run_command(input opcode_e opcode, input route_t route, input status_e expected,
+                             input string what);
+    logic complete;
+    status_e status;
+    int unsigned cycles;
+    int unsigned published;
+    execute(route_command(opcode, route), complete, status, cycles, published);
+    check(
+        complete && status == expected, $sformatf(
+        "%s: status %s, expected %s after %0d cycles", what, status.name(), expected.name(), cycles
+        ));
+    check(published == ((expected == ST_OK) ? 1 : 0), $sformatf(
+          "%s: %0d publishing writes", what, published));
+    if (opcode == OP_ROUTE_INSERT && expected == ST_OK) begin
+      busy_cycles += cycles;
+      timed_commands++;
+      if (cycles > slowest) begin
+        slowest = cycles;
+      end
+    end
+  endtask
+
+  // Insert a route and update the model by the expected outcome
+  task automatic insert(input route_t route, input bit space_may_fail);
+    route_t stored;
+    int index;
+    stored = route;
+    stored.addr = mask_addr(route.family, route.length, route.addr);
+    index = find_route(stored);
+    if (index >= 0) begin
+      run_command(OP_ROUTE_INSERT, route, ST_EXISTS, "insert present");
+    end else if (space_may_fail) begin
+      insert_small(route, stored);
+    end else begin
+      run_command(
+          OP_ROUTE_INSERT, route, ST_OK, $sformatf(
+          "insert vrf %0d family %0d /%0d %h", route.vrf, route.family, route.length, route.addr));
+      routes.push_back(stored);
+    end
+  endtask
+
+  // Insert that may run out of space, as pools are small
+  task automatic insert_small(input route_t route, input route_t stored);
+    logic complete;
+    status_e status;
+    int unsigned cycles;
+    int unsigned published;
+    execute(route_command(OP_ROUTE_INSERT, route), complete, status, cycles, published);
+    check(complete && status inside {ST_OK, ST_NO_SPACE}, $sformatf(
+          "small-pool insert: status %s", status.name()));
+    check(published == ((status == ST_OK) ? 1 : 0), $sformatf(
+          "small-pool insert: %0d publishing writes", published));
+    if (status == ST_OK) begin
+      routes.push_back(stored);
+      busy_cycles += cycles;
+      timed_commands++;
+      if (cycles > slowest) begin
+        slowest = cycles;
+      end
+    end
+  endtask
+
+  task automatic replace(input route_t route);
+    route_t stored;
+    int index;
+    stored = route;
+    stored.addr = mask_addr(route.family, route.length, route.addr);
+    index = find_route(stored);
+    if (index >= 0) begin
+      run_command(OP_ROUTE_REPLACE, route, ST_OK, "replace present");
+      routes[index].next_hop = route.next_hop;
+    end else begin
+      run_command(OP_ROUTE_REPLACE, route, ST_NOT_FOUND, "replace absent");
+    end
+  endtask
+
+  // Count the words of every reachable block and compare with the free counts
+  task automatic check_pools();
+    int unsigned live[POOLS];
+    int unsigned pending_level[$];
+    int unsigned pending_addr[$];
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      live[pool] = 0;
+    end
+    for (int unsigned index = 0; index < ROOT_ROWS; index++) begin
+      root_t root;
+      root = u_root.u_ram.mem[index];
+      if (root.valid) begin
+        live[0] += 1;
+        pending_level.push_back(0);
+        pending_addr.push_back(root.ptr);
+      end
+    end
+    while (pending_level.size() != 0) begin
+      int unsigned level;
+      int unsigned addr;
+      int unsigned results;
+      int unsigned children;
+      node_t node;
+      level = pending_level.pop_front();
+      addr = pending_addr.pop_front();
+      node = read_node(level, addr);
+      results = ones(64'(node.int_bitmap));
+      children = ones(node.ext_bitmap);
+      if (level == LEVELS - 1) begin
+        results += children;
+        children = 0;
+      end
+      if (results != 0) begin
+        live[POOL_RESULT] += class_size(class_of(BLOCK_WORDS_W'(results)));
+      end
+      if (children != 0) begin
+        live[level+1] += class_size(class_of(BLOCK_WORDS_W'(children)));
+        for (int unsigned child = 0; child < children; child++) begin
+          pending_level.push_back(level + 1);
+          pending_addr.push_back(node.child_base + child);
+        end
+      end
+    end
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      check(stat.pool_free[pool] + live[pool] == TB_POOL_ROWS[pool], $sformatf(
+            "pool %0d: %0d free and %0d reachable of %0d words",
+            pool,
+            stat.pool_free[pool],
+            live[pool],
+            TB_POOL_ROWS[pool]
+            ));
+      $display("pool %0d: %0d free, %0d reachable, %0d words", pool, stat.pool_free[pool],
+               live[pool], TB_POOL_ROWS[pool]);
+    end
+  endtask
+
+  // Random routes, clustered so that they share nodes
+  logic [ADDR_W-1:0] bases[8];
+
+  function automatic route_t random_route(input int unsigned vrfs);
+    route_t route;
+    int unsigned pick;
+    route.vrf = VRF_W'($urandom_range(vrfs - 1, 0));
+    route.family = family_e'($urandom_range(1, 0));
+    route.next_hop = NEXT_HOP_W'($urandom);
+    pick = $urandom_range(99, 0);
+    if (route.family == FAMILY_V4) begin
+      if (pick < 10) begin
+        route.length = PREFIX_LEN_W'($urandom_range(MAX_V4_LENGTH, 0));
+      end else if (pick < 30) begin
+        route.length = PREFIX_LEN_W'($urandom_range(MAX_V4_LENGTH, 25));
+      end else begin
+        route.length = PREFIX_LEN_W'($urandom_range(24, 16));
+      end
+      route.addr = {
+        96'b0,
+        bases[$urandom_range(
+            3, 0
+        )][31:0] ^ 32'($urandom_range(
+            255, 0
+        ) << 8) ^ 32'($urandom_range(
+            255, 0
+        ))
+      };
+    end else begin
+      if (pick < 10) begin
+        route.length = PREFIX_LEN_W'($urandom_range(MAX_V6_LENGTH, 0));
+      end else if (pick < 30) begin
+        route.length = PREFIX_LEN_W'($urandom_range(MAX_V6_LENGTH, 57));
+      end else begin
+        route.length = PREFIX_LEN_W'($urandom_range(48, 32));
+      end
+      route.addr = bases[4+$urandom_range(3, 0)] ^ ({$urandom, $urandom} << 62) ^
+          (128'($urandom_range(15, 0)) << 80);
+    end
+    return route;
+  endfunction
+
+  // Routes crowded into a few IPv4 nodes, so result arrays grow and leave holes behind
+  function automatic route_t crowded_route();
+    route_t route;
+    route.vrf = VRF_W'($urandom_range(1, 0));
+    route.family = FAMILY_V4;
+    route.next_hop = NEXT_HOP_W'($urandom);
+    if ($urandom_range(9, 0) == 0) begin
+      route.length = PREFIX_LEN_W'($urandom_range(MAX_V4_LENGTH, 0));
+      route.addr   = {96'b0, $urandom};
+    end else begin
+      route.length = PREFIX_LEN_W'($urandom_range(30, 19));
+      route.addr   = {96'b0, bases[$urandom_range(1, 0)][31:16], 16'($urandom)};
+    end
+    return route;
+  endfunction
+
+  function automatic route_t make_route(input logic [VRF_W-1:0] vrf, input family_e family,
+                                        input int unsigned length, input logic [ADDR_W-1:0] addr);
+    route_t route;
+    route.vrf = vrf;
+    route.family = family;
+    route.length = PREFIX_LEN_W'(length);
+    route.addr = addr;
+    route.next_hop = NEXT_HOP_W'($urandom);
+    return route;
+  endfunction
+
+  task automatic report_progress(input string phase_name);
+    $display("%s: %0d routes, %0d passed, %0d failed, mean insert %0d cycles, slowest %0d",
+             phase_name, routes.size(), passed, failed,
+             (timed_commands != 0) ? busy_cycles / timed_commands : 0, slowest);
+  endtask
+
+  // Directed boundary cases
+  task automatic directed_tests();
+    logic [ADDR_W-1:0] addr;
+    $display("directed: every IPv4 length on one address");
+    addr = {96'b0, 32'hc0a8_8137};
+    for (int unsigned length = 0; length <= MAX_V4_LENGTH; length++) begin
+      insert(make_route(10'd5, FAMILY_V4, length, addr), 1'b0);
+    end
+    check_all(4);
+    report_progress("directed IPv4");
+
+    $display("directed: every IPv6 length on one address");
+    addr = 128'h2001_0db8_85a3_1234_fedc_ba98_7654_3210;
+    for (int length = MAX_V6_LENGTH; length >= 0; length--) begin
+      insert(make_route(10'd5, FAMILY_V6, length, addr), 1'b0);
+    end
+    check_all(4);
+    report_progress("directed IPv6");
+
+    $display("directed: duplicates, replaces and deletes");
+    insert(make_route(10'd5, FAMILY_V4, 24, {96'b0, 32'hc0a8_81ff}), 1'b0);
+    insert(make_route(10'd5, FAMILY_V6, 66, addr ^ 128'h1), 1'b0);
+    replace(make_route(10'd5, FAMILY_V4, 0, '0));
+    replace(make_route(10'd5, FAMILY_V4, 32, {96'b0, 32'hc0a8_8137}));
+    replace(make_route(10'd5, FAMILY_V6, 66, addr));
+    replace(make_route(10'd5, FAMILY_V6, 65, ~addr));
+    replace(make_route(10'd6, FAMILY_V6, 0, '0));
+    replace(make_route(10'd5, FAMILY_V4, 31, {96'b0, 32'h0a00_0000}));
+    run_command(OP_ROUTE_DELETE, make_route(10'd5, FAMILY_V4, 24, {96'b0, 32'hc0a8_8137}),
+                ST_NOT_FOUND, "delete");
+    check_all(4);
+    report_progress("directed commands");
+
+    $display("directed: a full level-10 node and a full child array");
+    addr = 128'h3fff_0000_1111_2220_0000_0000_0000_0000;
+    for (int unsigned value = 0; value < 64; value++) begin
+      insert(make_route(10'd7, FAMILY_V6, 66, addr | (128'(value) << 62)), 1'b0);
+    end
+    for (int unsigned length = 60; length < 66; length++) begin
+      for (int unsigned value = 0; value < (1 << (length - 60)); value++) begin
+        insert(make_route(10'd7, FAMILY_V6, length, addr | (128'(value) << (128 - length))), 1'b0);
+      end
+    end
+    insert(make_route(10'd7, FAMILY_V6, 61, addr), 1'b0);
+    for (int unsigned value = 0; value < 64; value++) begin
+      insert(make_route(10'd8, FAMILY_V4, 29, {96'b0, 32'h0a0b_0000 | (32'(value) << 3)}), 1'b0);
+    end
+    check_all(2);
+    report_progress("directed full nodes");
+  endtask
+
+  task automatic sweep_roots();
+    @(negedge clk);
+    slot.sweep = 1'b1;
+    for (int unsigned row = 0; row < ROOT_ROWS; row++) begin
+      slot.sweep_row = SWEEP_ROW_W'(row);
+      @(negedge clk);
+    end
+    slot.sweep = 1'b0;
+  endtask
+
+  // Reset in the middle of inserts, then check that the engine starts over from empty pools
+  task automatic reset_tests();
+    for (int unsigned round = 0; round < 8; round++) begin
+      route_t route;
+      int unsigned delay;
+      route = random_route(4);
+      delay = $urandom_range(300, 1);
+      $display("reset: %0d cycles into an insert", delay);
+      send(route_command(OP_ROUTE_INSERT, route));
+      repeat (delay) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        check(stat.pool_free[pool] == POOL_FREE_W'(TB_POOL_ROWS[pool]), $sformatf(
+              "pool %0d: %0d words free after reset", pool, stat.pool_free[pool]));
+      end
+      check(route_cmd.ready && !route_cmd.done, "engine idle after reset");
+      routes.delete();
+      sweep_roots();
+      for (int unsigned count = 0; count < 40; count++) begin
+        insert(random_route(4), 1'b0);
+      end
+      check_all(2);
+    end
+    repeat (200) @(posedge clk);
+    check_pools();
+    report_progress("reset");
+  endtask
+
+  initial begin
+    int unsigned commands;
+    passed = 0;
+    failed = 0;
+    finished = 1'b0;
+    route_cmd.valid = 1'b0;
+    route_cmd.cmd = '0;
+    slot.sweep = 1'b0;
+    slot.sweep_row = '0;
+    for (int unsigned index = 0; index < 8; index++) begin
+      bases[index] = {$urandom, $urandom, $urandom, $urandom};
+    end
+    wait (start);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    sweep_roots();
+
+    commands = 3000;
+    void'($value$plusargs("commands=%d", commands));
+
+    if (!SMALL_POOLS) begin
+      directed_tests();
+      $display("random: %0d commands over 4 VRFs", commands);
+      for (int unsigned count = 1; count <= commands; count++) begin
+        route_t route;
+        route = random_route(4);
+        if ($urandom_range(9, 0) == 0) begin
+          if (routes.size() != 0 && $urandom_range(1, 0) == 0) begin
+            route = routes[$urandom_range(routes.size()-1, 0)];
+            route.next_hop = NEXT_HOP_W'($urandom);
+          end
+          replace(route);
+        end else begin
+          insert(route, 1'b0);
+        end
+        if (count % 250 == 0) begin
+          for (int unsigned probe = 0; probe < 200; probe++) begin
+            route_t target;
+            target = routes[$urandom_range(routes.size()-1, 0)];
+            check_lookup(target.vrf, target.family, target.addr ^ 128'($urandom_range(255, 0)));
+          end
+          report_progress($sformatf("random %0d", count));
+        end
+      end
+      check_all(2);
+      report_progress("random final");
+      reset_tests();
+    end else begin
+      $display("small pools: inserts until NO_SPACE, tables checked after each");
+      for (int unsigned count = 1; count <= 600; count++) begin
+        insert(crowded_route(), 1'b1);
+        if (count % 20 == 0) begin
+          check_all(1);
+        end
+      end
+      check_all(2);
+      report_progress("small pools");
+    end
+
+    // Let deferred blocks drain so the pool counts settle
+    repeat (200) @(posedge clk);
+    check_pools();
+    $display(
+        "allocator: %0d granted (%0d from free lists), %0d refused, %0d returned, %0d released, %0d split pieces",
+        grants, pops, refusals, returns, releases, pushes - returns - releases);
+    $display("%s: %0d passed, %0d failed", string'(SMALL_POOLS ? "small pools" : "full pools"),
+             passed, failed);
+    finished = 1'b1;
+  end
+
+endmodule
+
+module fhd_rupd_tb;
+
+  logic        start_full = 1'b0;
+  logic        start_small = 1'b0;
+  logic        finished_full;
+  logic        finished_small;
+  int unsigned passed_full;
+  int unsigned passed_small;
+  int unsigned failed_full;
+  int unsigned failed_small;
+  int unsigned empty_benches;
+
+  fhd_rupd_bench #(
+      .SMALL_POOLS(1'b0)
+  ) u_full (
+      .start(start_full),
+      .finished(finished_full),
+      .passed(passed_full),
+      .failed(failed_full)
+  );
+
+  fhd_rupd_bench #(
+      .SMALL_POOLS(1'b1)
+  ) u_small (
+      .start(start_small),
+      .finished(finished_small),
+      .passed(passed_small),
+      .failed(failed_small)
+  );
+
+  // Run the full-pool bench, then the small-pool bench
+  initial begin
+    start_full = 1'b1;
+    @(posedge finished_full);
+    start_small = 1'b1;
+    @(posedge finished_small);
+    empty_benches = 0;
+    if (passed_full == 0 || passed_small == 0) begin
+      $display("FAIL a bench ran no checks");
+      empty_benches = 1;
+    end
+    $display("%0d passed, %0d failed", passed_full + passed_small,
+             failed_full + failed_small + empty_benches);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+// Route update engine checker
+
+module fhd_rupd_chk
+  import fhd_pkg::*;
+  import fhd_alloc_pkg::*;
+#(
+    parameter int unsigned BANKS = POOLS + 1
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         cmd_valid,
+    input logic                                         cmd_ready,
+    input opcode_e                                      cmd_opcode,
+    input logic                                         done,
+    input status_e                                      status,
+    input logic                                         publish,
+    input logic                                         fence_open,
+    input logic    [       BANKS-1:0]                   own_req,
+    input logic    [       BANKS-1:0]                   own_we,
+    input logic    [BLOCK_ADDR_W-1:0]                   own_addr  [BANKS],
+    input logic    [      NODE_W-1:0]                   own_wdata [BANKS],
+    input logic    [       BANKS-1:0]                   own_ack,
+    input logic                                         publishing,
+    input logic    [       POOLS-1:0]                   need_mask,
+    input logic    [       POOLS-1:0]                   taken_mask,
+    input logic    [       POOLS-1:0][BLOCK_ADDR_W-1:0] block_base,
+    input logic    [      POOL_W-1:0]                   copy_pool,
+    input logic    [     CLASS_W-1:0]                   copy_class
+);
+
+  logic    busy;
+  logic    published;
+  opcode_e opcode;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      published <= 1'b0;
+      opcode <= OP_NOP;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        busy   <= 1'b1;
+        opcode <= cmd_opcode;
+      end
+      if (publish) begin
+        published <= 1'b1;
+      end
+      if (done) begin
+        busy <= 1'b0;
+        published <= 1'b0;
+      end
+    end
+  end
+
+  // Command handshake and outcome
+  a_ready_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !busy);
+
+  a_done_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  a_status_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |-> status inside {ST_OK, ST_EXISTS, ST_NOT_FOUND, ST_NO_SPACE});
+
+  a_no_space_on_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && status == ST_NO_SPACE |-> opcode == OP_ROUTE_INSERT);
+
+  // One publishing write per successful command, none otherwise
+  a_publish_in_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) publish |-> fence_open && busy);
+
+  a_publish_once :
+  assert property (@(posedge clk) disable iff (!rst_n) publish |-> !published);
+
+  a_publish_before_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && status == ST_OK && opcode != OP_ROUTE_DELETE |-> published || publish);
+
+  a_quiet_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && status != ST_OK |-> !published && !publish);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [BLOCK_ADDR_W-1:0] addr;
+    logic [      NODE_W-1:0] wdata;
+
+    assign addr  = own_addr[bank];
+    assign wdata = own_wdata[bank];
+
+    a_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own_req[bank] && !own_ack[bank] |=> own_req[bank] && $stable(
+        {own_we[bank], addr, wdata}
+    ));
+
+    // Every write ahead of the publishing write lands in a block taken by this command
+    if (bank < POOLS) begin : g_pool
+      logic [BLOCK_WORDS_W-1:0] block_words;
+
+      assign block_words = class_size((copy_pool == POOL_W'(unsigned'(bank))) ? copy_class : '0);
+
+      a_write_unreachable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          own_req[bank] && own_we[bank] && own_ack[bank] && !publishing |->
+          taken_mask[bank] && (taken_mask == need_mask)
+          && addr >= block_base[bank] && addr < block_base[bank] + BLOCK_ADDR_W'(block_words));
+    end else begin : g_root
+      a_root_publish_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          own_req[bank] && own_we[bank] && own_ack[bank] |-> publishing);
+    end
+  end
+
+endmodule
+
+bind fhd_rupd fhd_rupd_chk u_rupd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_valid(cmd.valid),
+    .cmd_ready(cmd.ready),
+    .cmd_opcode(cmd.cmd.opcode),
+    .done(cmd.done),
+    .status(cmd.status),
+    .publish(cmd.publish),
+    .fence_open(cmd.fence_open),
+    .own_req(own_req),
+    .own_we(own_we),
+    .own_addr(own_addr),
+    .own_wdata(own_wdata),
+    .own_ack(own_ack),
+    .publishing(state == S_PUBLISH),
+    .need_mask(need_mask),
+    .taken_mask(taken_mask),
+    .block_base(block_base),
+    .copy_pool(copy_pool),
+    .copy_class(copy_class)
+);

@@ -1,0 +1,291 @@
+// Node and result block allocator
+
+module fhd_alloc
+  import fhd_pkg::*;
+  import fhd_alloc_pkg::*;
+#(
+    parameter int unsigned POOL_ROWS[POOLS] = POOL_ROWS_DEFAULT
+) (
+    input logic              clk,
+    input logic              rst_n,
+          fhd_alloc_if.alloc link,
+          fhd_stat_if.alloc  stat
+);
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_DECIDE,
+    S_POP_READ,
+    S_POP_WAIT,
+    S_RESPOND,
+    S_SPLIT,
+    S_PUSH
+  } state_e;
+
+  localparam int unsigned LIMIT_W = BLOCK_ADDR_W + 1;
+
+  state_e                                       state;
+  logic   [       POOL_W-1:0]                   op_pool;
+  logic   [      CLASS_W-1:0]                   op_class;
+  logic   [      CLASS_W-1:0]                   take_class;
+  logic                                         granted;
+  logic   [ BLOCK_ADDR_W-1:0]                   grant_base;
+  logic   [ BLOCK_ADDR_W-1:0]                   tail_addr;
+  logic   [BLOCK_WORDS_W-1:0]                   tail_words;
+  logic   [ BLOCK_ADDR_W-1:0]                   push_addr;
+  logic   [      CLASS_W-1:0]                   push_class;
+  logic                                         push_counts;
+  logic                                         push_release;
+  state_e                                       push_return;
+
+  logic   [        POOLS-1:0][BLOCK_ADDR_W-1:0] bump;
+  logic   [        POOLS-1:0][ POOL_FREE_W-1:0] free_words;
+  logic   [        POOLS-1:0][     LIMIT_W-1:0] pool_limit;
+  logic   [        POOLS-1:0][SIZE_CLASSES-1:0] head_valid;
+  logic   [ BLOCK_ADDR_W-1:0]                   head_addr     [       POOLS] [SIZE_CLASSES];
+
+  logic                                         head_we;
+  logic   [      CLASS_W-1:0]                   head_we_class;
+  link_t                                        head_we_link;
+
+  logic   [ SIZE_CLASSES-1:0]                   pool_valid;
+  logic   [ BLOCK_ADDR_W-1:0]                   pool_heads    [SIZE_CLASSES];
+  logic   [ SIZE_CLASSES-1:0]                   larger_mask;
+  logic   [      CLASS_W-1:0]                   larger_class;
+  logic   [BLOCK_WORDS_W-1:0]                   op_size;
+  logic   [      LIMIT_W-1:0]                   bump_next;
+  logic                                         exact_hit;
+  logic                                         bump_fits;
+  logic   [ BLOCK_ADDR_W-1:0]                   take_head;
+
+  block_t                                       defer_block;
+  logic                                         defer_push;
+  logic                                         defer_pop;
+  block_t                                       defer_head;
+  logic                                         defer_due;
+  logic                                         defer_full;
+
+  // Pool sizes
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_limit
+    assign pool_limit[pool] = LIMIT_W'(POOL_ROWS[pool]);
+  end
+
+  // Free-list heads, kept only for the classes a pool uses
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    for (genvar size_class = 0; size_class < SIZE_CLASSES; size_class++) begin : g_class
+      if (size_class < pool_classes(pool)) begin : g_used
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            head_valid[pool][size_class] <= 1'b0;
+          end else if (head_we && op_pool == POOL_W'(unsigned'(pool))
+                       && head_we_class == CLASS_W'(unsigned'(size_class))) begin
+            head_valid[pool][size_class] <= head_we_link.valid;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (head_we && op_pool == POOL_W'(unsigned'(pool)) && head_we_class == CLASS_W'(unsigned'(size_class))) begin
+            head_addr[pool][size_class] <= head_we_link.next;
+          end
+        end
+      end else begin : g_unused
+        assign head_valid[pool][size_class] = 1'b0;
+        assign head_addr[pool][size_class]  = '0;
+      end
+    end
+  end
+
+  // Select the pool in hand
+  always_comb begin
+    pool_valid = head_valid[op_pool];
+    for (int unsigned size_class = 0; size_class < SIZE_CLASSES; size_class++) begin
+      pool_heads[size_class] = head_addr[op_pool][size_class];
+    end
+  end
+
+  // Choose between exact class, bump region and a larger class
+  always_comb begin
+    op_size = class_size(op_class);
+    exact_hit = pool_valid[op_class];
+    bump_next = LIMIT_W'(bump[op_pool]) + LIMIT_W'(op_size);
+    bump_fits = bump_next <= pool_limit[op_pool];
+    larger_mask = '0;
+    for (int unsigned size_class = 0; size_class < SIZE_CLASSES; size_class++) begin
+      larger_mask[size_class] = pool_valid[size_class] && (CLASS_W'(size_class) > op_class);
+    end
+    larger_class = '0;
+    for (int unsigned size_class = SIZE_CLASSES; size_class > 0; size_class--) begin
+      if (larger_mask[size_class-1]) begin
+        larger_class = CLASS_W'(size_class - 1);
+      end
+    end
+    take_head = pool_heads[take_class];
+  end
+
+  // Write a free-list head on a push or a pop
+  always_comb begin
+    head_we = 1'b0;
+    head_we_class = push_class;
+    head_we_link = '{valid: 1'b1, next: push_addr};
+    if (state == S_PUSH && link.mem_ack) begin
+      head_we = 1'b1;
+    end
+    if (state == S_POP_WAIT && link.mem_rvalid) begin
+      head_we = 1'b1;
+      head_we_class = take_class;
+      head_we_link = link.mem_rdata;
+    end
+  end
+
+  // Access link words
+  always_comb begin
+    link.mem_req = (state == S_POP_READ) || (state == S_PUSH);
+    link.mem_we = (state == S_PUSH);
+    link.mem_pool = op_pool;
+    link.mem_addr = (state == S_PUSH) ? push_addr : take_head;
+    link.mem_wdata = '{valid: pool_valid[push_class], next: pool_heads[push_class]};
+  end
+
+  // Accept deferred blocks whenever idle and no release is due
+  assign defer_push = (state == S_IDLE) && !defer_due && link.req
+      && (link.op == BLOCK_DEFER) && !defer_full;
+  assign defer_pop = (state == S_PUSH) && link.mem_ack && push_release;
+
+  assign link.ack = (state == S_RESPOND) || defer_push;
+  assign link.granted = granted;
+  assign link.grant_base = grant_base;
+
+  assign defer_block.pool = link.pool;
+  assign defer_block.base = link.base;
+  assign defer_block.size_class = link.size_class;
+
+  fhd_alloc_defer u_defer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(defer_push),
+      .push_block(defer_block),
+      .pop(defer_pop),
+      .head(defer_head),
+      .due(defer_due),
+      .full(defer_full)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      op_pool <= '0;
+      op_class <= '0;
+      take_class <= '0;
+      granted <= 1'b0;
+      tail_words <= '0;
+      push_class <= '0;
+      push_counts <= 1'b0;
+      push_release <= 1'b0;
+      push_return <= S_IDLE;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        bump[pool] <= '0;
+        free_words[pool] <= POOL_FREE_W'(POOL_ROWS[pool]);
+      end
+    end else begin
+      case (state)
+        S_IDLE: begin
+          if (defer_due) begin
+            op_pool <= defer_head.pool;
+            push_addr <= defer_head.base;
+            push_class <= defer_head.size_class;
+            push_counts <= 1'b1;
+            push_release <= 1'b1;
+            push_return <= S_IDLE;
+            state <= S_PUSH;
+          end else if (link.req && link.op == BLOCK_FREE) begin
+            op_pool <= link.pool;
+            push_addr <= link.base;
+            push_class <= link.size_class;
+            push_counts <= 1'b1;
+            push_release <= 1'b0;
+            push_return <= S_RESPOND;
+            granted <= 1'b0;
+            tail_words <= '0;
+            state <= S_PUSH;
+          end else if (link.req && link.op == BLOCK_TAKE) begin
+            op_pool <= link.pool;
+            op_class <= link.size_class;
+            state <= S_DECIDE;
+          end
+        end
+
+        S_DECIDE: begin
+          tail_words <= '0;
+          if (exact_hit) begin
+            take_class <= op_class;
+            state <= S_POP_READ;
+          end else if (bump_fits) begin
+            granted <= 1'b1;
+            grant_base <= bump[op_pool];
+            bump[op_pool] <= BLOCK_ADDR_W'(bump_next);
+            free_words[op_pool] <= free_words[op_pool] - POOL_FREE_W'(op_size);
+            state <= S_RESPOND;
+          end else if (|larger_mask) begin
+            take_class <= larger_class;
+            state <= S_POP_READ;
+          end else begin
+            granted <= 1'b0;
+            state   <= S_RESPOND;
+          end
+        end
+
+        S_POP_READ: begin
+          if (link.mem_ack) begin
+            state <= S_POP_WAIT;
+          end
+        end
+
+        // Hand out the head of the popped block and keep the tail for splitting
+        S_POP_WAIT: begin
+          if (link.mem_rvalid) begin
+            granted <= 1'b1;
+            grant_base <= take_head;
+            tail_addr <= take_head + BLOCK_ADDR_W'(op_size);
+            tail_words <= class_size(take_class) - op_size;
+            free_words[op_pool] <= free_words[op_pool] - POOL_FREE_W'(op_size);
+            state <= S_RESPOND;
+          end
+        end
+
+        S_RESPOND: begin
+          state <= (tail_words != '0) ? S_SPLIT : S_IDLE;
+        end
+
+        // Return the tail in class-sized pieces, largest first
+        S_SPLIT: begin
+          if (tail_words == '0) begin
+            state <= S_IDLE;
+          end else begin
+            push_addr <= tail_addr;
+            push_class <= class_within(tail_words);
+            tail_addr <= tail_addr + BLOCK_ADDR_W'(class_size(class_within(tail_words)));
+            tail_words <= tail_words - class_size(class_within(tail_words));
+            push_counts <= 1'b0;
+            push_release <= 1'b0;
+            push_return <= S_SPLIT;
+            state <= S_PUSH;
+          end
+        end
+
+        S_PUSH: begin
+          if (link.mem_ack) begin
+            if (push_counts) begin
+              free_words[op_pool] <= free_words[op_pool] + POOL_FREE_W'(class_size(push_class));
+            end
+            state <= push_return;
+          end
+        end
+
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign stat.pool_free = free_words;
+
+endmodule
