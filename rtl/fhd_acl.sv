@@ -165,7 +165,7 @@ module fhd_acl
   end
 
   assign verdict.valid = align_valid[ALIGN_STAGES-1];
-  assign verdict.hit = align_hit[ALIGN_STAGES-1];
+  assign verdict.hit = align_valid[ALIGN_STAGES-1] && align_hit[ALIGN_STAGES-1];
   assign verdict.rule_id = align_rule_id[ALIGN_STAGES-1];
   assign verdict.action = align_action[ALIGN_STAGES-1];
 
