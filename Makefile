@@ -1,0 +1,60 @@
+# Figurehead-FIB build and test entry points
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+RTL_FILES := $(shell cat rtl/fhd.f)
+CHK_FILES := $(wildcard rtl/chk/*.sv)
+TB_FILES := dv/tb/fhd_tb_pkg.sv dv/tb/fhd_tb.sv
+TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh)
+FAKERAM_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
+                $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                       --x-assign unique --x-initial unique -O2 -j $(JOBS)
+
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test tb clean synth
+
+all: lint elab test
+
+# Lint the shipped build with Verilator and slang
+lint:
+	@echo "lint: verilator -Wall on fhd_top"
+	verilator --lint-only -Wall -f rtl/fhd.f $(CHK_FILES) --top-module fhd_top
+	@echo "lint: slang on fhd_top"
+	slang -f rtl/fhd.f $(CHK_FILES) --top fhd_top -Weverything -Wno-unused-but-set-variable
+	@echo "lint: passed"
+
+# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	@test -n "$(FLOW_HOME)" || { echo "elab: FLOW_HOME is not set"; exit 1; }
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: passed"
+
+# Build the top-level testbench
+tb: $(BUILD)/tb/Vfhd_tb
+
+$(BUILD)/tb/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f
+	@mkdir -p $(BUILD)/tb
+	verilator $(VERILATOR_SIM_FLAGS) -f rtl/fhd.f $(CHK_FILES) $(TB_FILES) \
+	  -Idv/tb -Idv/tests --top-module fhd_tb -Mdir $(BUILD)/tb -o Vfhd_tb > $(BUILD)/tb/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
+
+# Run unit and top-level tests
+test: tb
+	scripts/run_tests.sh $(BUILD)
+
+clean:
+	rm -rf $(BUILD)
+
+# Synthesize the full-size design with the OpenROAD flow
+SYN_WORK := $(abspath $(BUILD))/syn
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  FHD_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) synth
+	scripts/synth_report.sh $(SYN_WORK)
