@@ -1,0 +1,32 @@
+# ACL update engine unit testbench
+
+SHELL := /bin/bash
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/aupd
+SEEDS ?= 1 2 3
+
+VERILATOR ?= verilator
+VERILATOR_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -j 0
+
+SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/aupd/fhd_aupd_tb.f))
+
+.PHONY: run build clean
+
+run: build
+	@for seed in $(SEEDS); do \
+	  echo "fhd_aupd_tb seed $$seed"; \
+	  $(BUILD)/obj/fhd_aupd_tb +verilator+rand+reset+2 +verilator+seed+$$seed +ram_seed=$$seed \
+	    2>&1 | tee $(BUILD)/seed$$seed.log; status=$${PIPESTATUS[0]}; \
+	  if [ $$status -ne 0 ] || ! grep -q ', 0 failed$$' $(BUILD)/seed$$seed.log; then \
+	    echo "fhd_aupd_tb seed $$seed FAILED, see $(BUILD)/seed$$seed.log"; exit 1; fi; \
+	done
+
+build: $(BUILD)/obj/fhd_aupd_tb
+
+$(BUILD)/obj/fhd_aupd_tb: $(SOURCES)
+	$(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(BUILD)/obj --top-module fhd_aupd_tb $(SOURCES) \
+	  -o fhd_aupd_tb
+
+clean:
+	rm -rf $(BUILD)

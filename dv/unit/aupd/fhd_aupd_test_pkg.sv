@@ -1,0 +1,1006 @@
+// ACL update engine unit test
+
+package fhd_aupd_test_pkg;
+  import fhd_pkg::*;
+  import fhd_aupd_ref_pkg::*;
+
+  localparam logic [PHASE_W-1:0] TABLE_PHASE = update_phase(OFS_PROBE);
+  localparam int unsigned RANDOM_ACL_INSERTS = 500;
+  localparam int unsigned RANDOM_HOST_INSERTS = 300;
+  localparam int unsigned COMMAND_TIMEOUT = SWEEP_ROWS + 2000;
+
+  class fhd_aupd_test;
+    virtual fhd_aupd_tb_if vif;
+    fhd_aupd_model model;
+    int unsigned passed;
+    int unsigned failed;
+    acl_row_t acl_image[ACL_BANKS][ACL_ROWS];
+    acl_rule_t spill_first;
+    acl_rule_t spill_last;
+    host_key_t colliding_hosts[$];
+    int unsigned refills;
+
+    function new(virtual fhd_aupd_tb_if vif);
+      this.vif = vif;
+      model = new();
+      passed = 0;
+      failed = 0;
+      refills = 0;
+    endfunction
+
+    // Scoring
+    function void check(input bit condition, input string what);
+      if (condition) begin
+        passed++;
+      end else begin
+        failed++;
+        $display("FAIL at cycle %0d: %s", vif.cycle, what);
+      end
+    endfunction
+
+    // Run one command and wait for its completion
+    task send(input cmd_t command, output status_e status, output logic [DETAIL_W-1:0] detail);
+      int unsigned publishes;
+      longint unsigned waited;
+      publishes = vif.publish_count;
+      @(negedge vif.clk);
+      vif.cmd = command;
+      vif.cmd_valid = 1'b1;
+      while (!vif.cmd_ready) begin
+        @(negedge vif.clk);
+      end
+      @(negedge vif.clk);
+      vif.cmd_valid = 1'b0;
+      waited = 0;
+      while (!vif.cmd_done && waited < COMMAND_TIMEOUT) begin
+        @(negedge vif.clk);
+        waited++;
+      end
+      check(vif.cmd_done, $sformatf("%s completes", command.opcode.name()));
+      status = vif.status;
+      detail = vif.detail;
+      publishes = vif.publish_count - publishes;
+      check(publishes == ((status == ST_OK) ? 1 : 0), $sformatf(
+            "%s %s publishes %0d times", command.opcode.name(), status.name(), publishes));
+      if (command.opcode == OP_TUPLE_MASK && status == ST_OK) begin
+        check(vif.cycle - vif.publish_cycle > ACL_DRAIN,
+              "tuple mask write drains before completion");
+      end
+    endtask
+
+    task expect_status(input cmd_t command, input status_e expected, input string what);
+      status_e status;
+      logic [DETAIL_W-1:0] detail;
+      send(command, status, detail);
+      check(status == expected, $sformatf(
+            "%s: got %s, expected %s", what, status.name(), expected.name()));
+    endtask
+
+    // Read every ACL bank back through the lookup port
+    task read_acl_image();
+      int pending;
+      int unsigned row;
+      pending = -1;
+      row = 0;
+      while (row < ACL_ROWS || pending >= 0) begin
+        @(negedge vif.clk);
+        if (pending >= 0) begin
+          for (int b = 0; b < ACL_BANKS; b++) begin
+            acl_image[b][pending] = vif.acl_rdata[b];
+          end
+          pending = -1;
+        end
+        if (row < ACL_ROWS && vif.phase != TABLE_PHASE) begin
+          vif.peek_acl_en = 1'b1;
+          vif.peek_acl_addr = ACL_INDEX_W'(row);
+          pending = row;
+          row++;
+        end else begin
+          vif.peek_acl_en = 1'b0;
+        end
+      end
+    endtask
+
+    // Read one host row of both ways
+    task read_host_rows(input int unsigned row, output host_row_t rows[HOST_WAYS]);
+      @(negedge vif.clk);
+      while (vif.phase == TABLE_PHASE) begin
+        @(negedge vif.clk);
+      end
+      vif.peek_host_en   = 1'b1;
+      vif.peek_host_addr = HOST_INDEX_W'(row);
+      @(negedge vif.clk);
+      vif.peek_host_en = 1'b0;
+      for (int w = 0; w < HOST_WAYS; w++) begin
+        rows[w] = vif.host_rdata[w];
+      end
+    endtask
+
+    // Compare the tables and the stash with the model
+    task check_acl_tables(input string what);
+      int unsigned errors;
+      int unsigned seen;
+      int unsigned stash_valid;
+      errors = 0;
+      seen   = 0;
+      read_acl_image();
+      foreach (model.rules[entry]) begin
+        model.rules[entry] = 0;
+      end
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        bit wide;
+        if (model.claimed(t)) begin
+          continue;
+        end
+        wide = model.wide(t);
+        for (int w = 0; w < ACL_WAYS; w++) begin
+          for (int row = 0; row < ACL_ROWS; row++) begin
+            for (int s = 0; s < ACL_SLOTS; s++) begin
+              acl_slot_t low;
+              acl_slot_t high;
+              acl_rule_t rule;
+              low  = acl_image[2*t+w][row][s];
+              high = wide ? acl_image[2*t+2+w][row][s] : '0;
+              if (!low.valid && !high.valid) begin
+                continue;
+              end
+              seen++;
+              rule = wide ? unpack_v6_rule(high.payload, low.payload) : unpack_v4_rule(low.payload);
+              if (wide && !(low.valid && high.valid)) begin
+                errors++;
+                $display("  tuple %0d way %0d row %0d slot %0d: half an IPv6 rule", t, w, row, s);
+              end else if (!model.rules.exists({TUPLE_W'(t), rule})) begin
+                errors++;
+                $display("  tuple %0d way %0d row %0d slot %0d: unexpected rule %0d", t, w, row, s,
+                         rule.rule_id);
+              end else begin
+                model.rules[{TUPLE_W'(t), rule}]++;
+                if (acl_bucket(rule.key, w) != row) begin
+                  errors++;
+                  $display("  rule %0d in row %0d of way %0d, bucket is %0d", rule.rule_id, row, w,
+                           acl_bucket(rule.key, w));
+                end
+              end
+            end
+          end
+        end
+      end
+      stash_valid = 0;
+      for (int i = 0; i < STASH_ENTRIES; i++) begin
+        if (!vif.stash[i].valid) begin
+          continue;
+        end
+        stash_valid++;
+        if (!model.rules.exists({vif.stash[i].tuple, vif.stash[i].rule})) begin
+          errors++;
+          $display("  stash %0d: unexpected rule %0d", i, vif.stash[i].rule.rule_id);
+        end else begin
+          model.rules[{vif.stash[i].tuple, vif.stash[i].rule}]++;
+        end
+        for (int w = 0; w < ACL_WAYS; w++) begin
+          if (vif.stash[i].bucket[w] != ACL_INDEX_W'(acl_bucket(vif.stash[i].rule.key, w))) begin
+            errors++;
+            $display("  stash %0d: wrong bucket for way %0d", i, w);
+          end
+        end
+      end
+      foreach (model.rules[entry]) begin
+        if (model.rules[entry] != 1) begin
+          errors++;
+          $display("  rule %0d of tuple %0d found %0d times",
+                   entry[RULE_ID_W+PRIO_W+ACTION_W-1-:RULE_ID_W], entry[ACL_RULE_W+:TUPLE_W],
+                   model.rules[entry]);
+        end
+      end
+      check(errors == 0, $sformatf(
+            "%s: tables match the model (%0d rules)", what, model.total_rules()));
+      check(32'(vif.stash_used) == stash_valid, $sformatf(
+            "%s: stash_used %0d, expected %0d", what, vif.stash_used, stash_valid));
+    endtask
+
+    // Predict an ACL insert from the current table image
+    function status_e predict_insert(input int unsigned tuple, input family_e family,
+                                     input acl_rule_t rule, output bit to_stash);
+      int unsigned free_slots;
+      int unsigned stash_free;
+      bit wide;
+      to_stash = 1'b0;
+      if (model.rule_refused(tuple, family)) begin
+        return ST_BAD_TUPLE;
+      end
+      if (model.has_rule(tuple, rule)) begin
+        return ST_EXISTS;
+      end
+      wide = (family == FAMILY_V6);
+      free_slots = 0;
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        int unsigned row;
+        row = acl_bucket(rule.key, w);
+        for (int s = 0; s < ACL_SLOTS; s++) begin
+          if (!acl_image[2*tuple+w][row][s].valid && !(wide && acl_image[2*tuple+2+w][row][s].valid)) begin
+            free_slots++;
+          end
+        end
+      end
+      if (free_slots > 0) begin
+        return ST_OK;
+      end
+      stash_free = 0;
+      for (int i = 0; i < STASH_ENTRIES; i++) begin
+        stash_free += vif.stash[i].valid ? 0 : 1;
+      end
+      if (stash_free > 0) begin
+        to_stash = 1'b1;
+        return ST_OK;
+      end
+      return ST_TABLE_FULL;
+    endfunction
+
+    // Command builders
+    function cmd_t mask_command(input int unsigned tuple, input bit enable, input family_e family,
+                                input acl_key_t mask);
+      cmd_t command;
+      command = '0;
+      command.opcode = OP_TUPLE_MASK;
+      command.tag = 8'($urandom);
+      command.tuple = TUPLE_W'(tuple);
+      command.enable = enable;
+      command.family = family;
+      command.mask = mask;
+      return command;
+    endfunction
+
+    function cmd_t rule_command(input opcode_e opcode, input int unsigned tuple,
+                                input family_e family, input acl_rule_t rule);
+      cmd_t command;
+      command = '0;
+      command.opcode = opcode;
+      command.tag = 8'($urandom);
+      command.tuple = TUPLE_W'(tuple);
+      command.family = family;
+      command.rule = rule;
+      return command;
+    endfunction
+
+    function cmd_t host_command(input opcode_e opcode, input host_key_t key,
+                                input logic [NEXT_HOP_W-1:0] next_hop);
+      cmd_t command;
+      command = '0;
+      command.opcode = opcode;
+      command.tag = 8'($urandom);
+      command.family = FAMILY_V6;
+      command.length = PREFIX_LEN_W'(ADDR_W);
+      command.vrf = key[ADDR_W+:VRF_W];
+      command.addr = key[ADDR_W-1:0];
+      command.next_hop = next_hop;
+      return command;
+    endfunction
+
+    function logic [ADDR_W-1:0] random_address();
+      return {$urandom, $urandom, $urandom, $urandom};
+    endfunction
+
+    function range_ref_t random_range();
+      return '{valid: 1'($urandom), index: RANGE_INDEX_W'($urandom)};
+    endfunction
+
+    function acl_rule_t random_rule();
+      acl_rule_t rule;
+      rule.key.vrf = VRF_W'($urandom);
+      rule.key.src = random_address();
+      rule.key.dst = random_address();
+      rule.key.proto = PROTO_W'($urandom);
+      rule.key.sport = PORT_W'($urandom);
+      rule.key.dport = PORT_W'($urandom);
+      rule.key.dscp = DSCP_W'($urandom);
+      rule.range0 = random_range();
+      rule.range1 = random_range();
+      rule.rule_id = RULE_ID_W'($urandom);
+      rule.prio = PRIO_W'($urandom);
+      rule.action = ACTION_W'($urandom);
+      return rule;
+    endfunction
+
+    function acl_key_t prefix_mask(input int unsigned src_length, input int unsigned dst_length,
+                                   input bit v4);
+      acl_key_t mask;
+      int unsigned width;
+      width = v4 ? V4_ADDR_W : ADDR_W;
+      mask  = '0;
+      for (int i = 0; i < src_length; i++) begin
+        mask.src[width-1-i] = 1'b1;
+      end
+      for (int i = 0; i < dst_length; i++) begin
+        mask.dst[width-1-i] = 1'b1;
+      end
+      return mask;
+    endfunction
+
+    function acl_key_t field_mask(input bit vrf, input bit proto, input bit dport, input bit dscp);
+      acl_key_t mask;
+      mask = '0;
+      mask.vrf = {VRF_W{vrf}};
+      mask.proto = {PROTO_W{proto}};
+      mask.dport = {PORT_W{dport}};
+      mask.dscp = {DSCP_W{dscp}};
+      return mask;
+    endfunction
+
+    // Insert one ACL rule and check the outcome against the model
+    task insert_rule(input int unsigned tuple, input family_e family, input acl_rule_t rule,
+                     output status_e status);
+      status_e expected;
+      bit to_stash;
+      logic [DETAIL_W-1:0] detail;
+      acl_rule_t stored;
+      stored   = model.masked(tuple, family, rule);
+      expected = predict_insert(tuple, family, stored, to_stash);
+      send(rule_command(OP_ACL_INSERT, tuple, family, rule), status, detail);
+      check(status == expected, $sformatf(
+            "ACL insert rule %0d tuple %0d: got %s, expected %s",
+            rule.rule_id,
+            tuple,
+            status.name(),
+            expected.name()
+            ));
+      check(detail[DETAIL_STASH] == to_stash, $sformatf(
+            "ACL insert rule %0d: stash detail %0b", rule.rule_id, detail[DETAIL_STASH]));
+      if (status == ST_OK) begin
+        model.add_rule(tuple, stored);
+      end
+    endtask
+
+    // Find where a stored rule sits and whether its removal lets a stash entry move in
+    function int unsigned expected_release(input int unsigned tuple, input acl_rule_t rule);
+      bit wide;
+      wide = model.wide(tuple);
+      for (int w = 0; w < ACL_WAYS; w++) begin
+        int unsigned row;
+        row = acl_bucket(rule.key, w);
+        for (int s = 0; s < ACL_SLOTS; s++) begin
+          acl_slot_t low;
+          acl_slot_t high;
+          acl_rule_t stored;
+          low = acl_image[2*tuple+w][row][s];
+          high = acl_image[2*tuple+2*wide+w][row][s];
+          stored = wide ? unpack_v6_rule(high.payload, low.payload) : unpack_v4_rule(low.payload);
+          if (low.valid && identity_of(
+                  TUPLE_W'(tuple), stored
+              ) == identity_of(
+                  TUPLE_W'(tuple), rule
+              )) begin
+            for (int i = 0; i < STASH_ENTRIES; i++) begin
+              if (vif.stash[i].valid && vif.stash[i].tuple == TUPLE_W'(tuple) &&
+                  vif.stash[i].bucket[w] == ACL_INDEX_W'(row)) begin
+                return 1;
+              end
+            end
+            return 0;
+          end
+        end
+      end
+      return 1;
+    endfunction
+
+    function bit stash_holds(input int unsigned tuple, input acl_rule_t rule);
+      for (int i = 0; i < STASH_ENTRIES; i++) begin
+        if (vif.stash[i].valid && vif.stash[i].tuple == TUPLE_W'(tuple) && identity_of(
+                TUPLE_W'(tuple), vif.stash[i].rule
+            ) == identity_of(
+                TUPLE_W'(tuple), rule
+            )) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function int unsigned stash_count();
+      int unsigned count;
+      count = 0;
+      for (int i = 0; i < STASH_ENTRIES; i++) begin
+        count += vif.stash[i].valid ? 1 : 0;
+      end
+      return count;
+    endfunction
+
+    // Delete one ACL rule and check the outcome, including the stash refill
+    task delete_rule(input int unsigned tuple, input family_e family, input acl_rule_t rule,
+                     output status_e status);
+      status_e expected;
+      acl_rule_t target;
+      logic [DETAIL_W-1:0] detail;
+      int unsigned stash_before;
+      int unsigned release_count;
+      read_acl_image();
+      target = model.masked(tuple, family, rule);
+      release_count = 0;
+      if (model.rule_refused(tuple, family)) begin
+        expected = ST_BAD_TUPLE;
+      end else if (!model.has_rule(tuple, target)) begin
+        expected = ST_NOT_FOUND;
+      end else begin
+        expected = ST_OK;
+        release_count = expected_release(tuple, target);
+        refills += (release_count != 0 && !stash_holds(tuple, target)) ? 1 : 0;
+      end
+      stash_before = stash_count();
+      send(rule_command(OP_ACL_DELETE, tuple, family, rule), status, detail);
+      check(status == expected, $sformatf(
+            "ACL delete tuple %0d: got %s, expected %s", tuple, status.name(), expected.name()));
+      if (status == ST_OK) begin
+        model.remove_rule(tuple, target);
+      end
+      check(stash_count() + release_count == stash_before, $sformatf(
+            "ACL delete releases %0d stash entries, expected %0d",
+            stash_before - stash_count(),
+            release_count
+            ));
+    endtask
+
+    task write_mask(input int unsigned tuple, input bit enable, input family_e family,
+                    input acl_key_t mask, input string what);
+      status_e expected;
+      expected = model.mask_status(tuple, enable, family);
+      expect_status(mask_command(tuple, enable, family, mask), expected, what);
+      if (expected == ST_OK) begin
+        model.apply_mask(tuple, enable, family, mask);
+      end
+      check(vif.tuples[tuple] == model.tuples[tuple], $sformatf(
+            "%s: tuple %0d configuration", what, tuple));
+    endtask
+
+    // Run one host route command and check both candidate rows
+    task host_update(input opcode_e opcode, input host_key_t key,
+                     input logic [NEXT_HOP_W-1:0] next_hop, output status_e status);
+      host_row_t old_rows[HOST_WAYS][HOST_WAYS];
+      host_row_t new_rows[HOST_WAYS][HOST_WAYS];
+      int unsigned bucket[HOST_WAYS];
+      int unsigned free_slots;
+      int unsigned copies;
+      int unsigned changed;
+      int unsigned expected_changes;
+      bit present;
+      bit wrong_next_hop;
+      status_e expected;
+      logic [DETAIL_W-1:0] detail;
+      free_slots = 0;
+      for (int w = 0; w < HOST_WAYS; w++) begin
+        bucket[w] = host_bucket(key, w);
+        read_host_rows(bucket[w], old_rows[w]);
+        for (int s = 0; s < HOST_SLOTS; s++) begin
+          free_slots += old_rows[w][w][s].valid ? 0 : 1;
+        end
+      end
+
+      // Predict the status and the number of slots that change
+      present = model.hosts.exists(key);
+      expected_changes = 0;
+      if (opcode == OP_HOST_INSERT) begin
+        expected = present ? ST_EXISTS : ((free_slots > 0) ? ST_OK : ST_TABLE_FULL);
+        expected_changes = (expected == ST_OK) ? 1 : 0;
+      end else begin
+        expected = present ? ST_OK : ST_NOT_FOUND;
+        if (present) begin
+          expected_changes = (opcode == OP_HOST_DELETE || model.hosts[key] != next_hop) ? 1 : 0;
+        end
+      end
+
+      send(host_command(opcode, key, next_hop), status, detail);
+      check(status == expected, $sformatf(
+            "%s: got %s, expected %s", opcode.name(), status.name(), expected.name()));
+      if (status == ST_OK) begin
+        if (opcode == OP_HOST_DELETE) begin
+          model.hosts.delete(key);
+        end else begin
+          model.hosts[key] = next_hop;
+        end
+      end
+
+      copies = 0;
+      changed = 0;
+      wrong_next_hop = 1'b0;
+      for (int w = 0; w < HOST_WAYS; w++) begin
+        read_host_rows(bucket[w], new_rows[w]);
+        for (int s = 0; s < HOST_SLOTS; s++) begin
+          host_slot_t now;
+          now = new_rows[w][w][s];
+          changed += (now != old_rows[w][w][s]) ? 1 : 0;
+          if (now.valid && {now.vrf, now.addr} == key) begin
+            copies++;
+            wrong_next_hop |= !model.hosts.exists(key) || (now.next_hop != model.hosts[key]);
+          end
+        end
+      end
+      check(copies == (model.hosts.exists(key) ? 1 : 0) && !wrong_next_hop, $sformatf(
+            "%s: route stored %0d times", opcode.name(), copies));
+      check(changed == expected_changes, $sformatf("%s changed %0d slots", opcode.name(), changed));
+    endtask
+
+    // Compare every host row with the model
+    task check_host_table(input string what);
+      int unsigned errors;
+      int unsigned seen;
+      errors = 0;
+      seen   = 0;
+      for (int row = 0; row < HOST_ROWS; row++) begin
+        host_row_t rows[HOST_WAYS];
+        read_host_rows(row, rows);
+        for (int w = 0; w < HOST_WAYS; w++) begin
+          for (int s = 0; s < HOST_SLOTS; s++) begin
+            host_slot_t entry;
+            host_key_t  key;
+            entry = rows[w][s];
+            key   = {entry.vrf, entry.addr};
+            if (!entry.valid) begin
+              continue;
+            end
+            seen++;
+            if (!model.hosts.exists(
+                    key
+                ) || model.hosts[key] != entry.next_hop || host_bucket(
+                    key, w
+                ) != row) begin
+              errors++;
+              $display("  host way %0d row %0d slot %0d holds an unexpected route", w, row, s);
+            end
+          end
+        end
+      end
+      check(errors == 0 && seen == model.hosts.num(), $sformatf(
+            "%s: host table holds %0d routes, model %0d", what, seen, model.hosts.num()));
+    endtask
+
+    // Reset the block and wait for the sweep
+    task apply_reset(input int unsigned cycles);
+      vif.rst_n = 1'b0;
+      repeat (cycles) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      model.clear();
+    endtask
+
+    task wait_sweep();
+      while (vif.sweep) begin
+        @(negedge vif.clk);
+      end
+    endtask
+
+    // Directed and random tests
+    task test_tuple_masks();
+      acl_key_t full;
+      $display("[%0d] tuple masks and pairing", vif.cycle);
+      full = '1;
+      write_mask(1, 1'b1, FAMILY_V6, full, "IPv6 mask on an odd tuple");
+      write_mask(0, 1'b1, FAMILY_V4, full, "IPv4 mask on tuple 0");
+      write_mask(1, 1'b1, FAMILY_V4, full, "IPv4 mask on tuple 1");
+      write_mask(0, 1'b1, FAMILY_V6, full, "IPv6 mask on tuple 0 with tuple 1 configured");
+      write_mask(1, 1'b0, FAMILY_V4, full, "remove tuple 1");
+      write_mask(0, 1'b1, FAMILY_V6, full, "IPv6 mask on tuple 0");
+      write_mask(1, 1'b1, FAMILY_V4, full, "mask on claimed tuple 1");
+      write_mask(1, 1'b0, FAMILY_V4, full, "removal of claimed tuple 1");
+      write_mask(2, 1'b1, FAMILY_V4, prefix_mask(0, 24, 1'b1) | field_mask(1'b1, 1'b1, 1'b1, 1'b0),
+                 "IPv4 mask on tuple 2");
+      write_mask(3, 1'b1, FAMILY_V4, prefix_mask(16, 16, 1'b1), "IPv4 mask on tuple 3");
+      write_mask(4, 1'b1, FAMILY_V6, prefix_mask(0, 64, 1'b0) | field_mask(1'b1, 1'b0, 1'b0, 1'b0),
+                 "IPv6 mask on tuple 4");
+      write_mask(6, 1'b1, FAMILY_V4, full, "IPv4 mask on tuple 6");
+      write_mask(7, 1'b1, FAMILY_V4, field_mask(1'b0, 1'b1, 1'b0, 1'b1), "IPv4 mask on tuple 7");
+    endtask
+
+    task test_range_writes();
+      cmd_t command;
+      $display("[%0d] range checker writes", vif.cycle);
+      for (int i = 0; i < 8; i++) begin
+        command = '0;
+        command.opcode = OP_RANGE_WRITE;
+        command.range_index = RANGE_INDEX_W'($urandom);
+        command.range = '{
+            field: range_field_e'($urandom),
+            low: PORT_W'($urandom),
+            high: PORT_W'($urandom)
+        };
+        expect_status(command, ST_OK, "range checker write");
+        check(vif.ranges[command.range_index] == command.range, "range checker value");
+      end
+    endtask
+
+    task test_rule_refusals();
+      $display("[%0d] ACL insert refusals", vif.cycle);
+      expect_status(rule_command(OP_ACL_INSERT, 5, FAMILY_V4, random_rule()), ST_BAD_TUPLE,
+                    "insert into unconfigured tuple 5");
+      expect_status(rule_command(OP_ACL_INSERT, 1, FAMILY_V6, random_rule()), ST_BAD_TUPLE,
+                    "insert into claimed tuple 1");
+      expect_status(rule_command(OP_ACL_INSERT, 2, FAMILY_V6, random_rule()), ST_BAD_TUPLE,
+                    "IPv6 insert into IPv4 tuple 2");
+      expect_status(rule_command(OP_ACL_INSERT, 4, FAMILY_V4, random_rule()), ST_BAD_TUPLE,
+                    "IPv4 insert into IPv6 tuple 4");
+      check_acl_tables("after refusals");
+    endtask
+
+    task test_random_rules();
+      int unsigned tuples_v4[4] = '{2, 3, 6, 7};
+      int unsigned tuples_v6[2] = '{0, 4};
+      int unsigned outcome[status_e];
+      logic [ACL_TUPLES-1:0] stale;
+      $display("[%0d] %0d random ACL inserts", vif.cycle, RANDOM_ACL_INSERTS);
+      stale = '0;
+      for (int n = 0; n < RANDOM_ACL_INSERTS; n++) begin
+        int unsigned tuple;
+        family_e family;
+        acl_rule_t rule;
+        status_e status;
+        if ($urandom_range(3) == 0) begin
+          tuple  = tuples_v6[$urandom_range(1)];
+          family = FAMILY_V6;
+        end else begin
+          tuple  = tuples_v4[$urandom_range(3)];
+          family = FAMILY_V4;
+        end
+        rule = random_rule();
+        // Repeat a stored identity now and then, with new fields outside it
+        if ($urandom_range(4) == 0 && model.total_rules() > 0) begin
+          stored_t pick;
+          int unsigned skip;
+          skip = $urandom_range(model.total_rules() - 1);
+          void'(model.rules.first(pick));
+          repeat (skip) void'(model.rules.next(pick));
+          tuple = pick[ACL_RULE_W+:TUPLE_W];
+          family = model.tuples[tuple].family;
+          rule.key = (rule.key & ~model.tuples[tuple].mask) | acl_key_t'(pick[ACL_RULE_W-1-:ACL_KEY_W]);
+          rule.range0 = pick[ACL_RULE_W-ACL_KEY_W-1-:RANGE_REF_W];
+          rule.range1 = pick[ACL_RULE_W-ACL_KEY_W-RANGE_REF_W-1-:RANGE_REF_W];
+          if (family == FAMILY_V4) begin
+            rule.key.src[ADDR_W-1:V4_ADDR_W] = '1;
+          end
+        end
+        // Read the tables back before reusing a tuple, so other tuples may follow back to back
+        if (stale[tuple]) begin
+          check_acl_tables($sformatf("before random insert %0d", n));
+          stale = '0;
+        end
+        insert_rule(tuple, family, rule, status);
+        outcome[status]++;
+        stale[tuple] = 1'b1;
+        if (n % 100 == 99) begin
+          $display("[%0d] %0d inserts, %0d rules, stash %0d", vif.cycle, n + 1,
+                   model.total_rules(), vif.stash_used);
+        end
+      end
+      check_acl_tables("after random inserts");
+      foreach (outcome[status]) begin
+        $display("  %s: %0d", status.name(), outcome[status]);
+      end
+    endtask
+
+    task test_stash_spill();
+      acl_rule_t rule;
+      acl_rule_t first_variant;
+      acl_rule_t last_variant;
+      status_e status;
+      int unsigned stored;
+      logic [STASH_COUNT_W-1:0] stash_at_start;
+      $display("[%0d] stash spill and table full on one key", vif.cycle);
+      stash_at_start = vif.stash_used;
+      rule = random_rule();
+      stored = 0;
+      status = ST_OK;
+      // Rules that differ only in range references share both buckets
+      for (int variant = 0; variant < 4 * 128 && status != ST_TABLE_FULL; variant++) begin
+        rule.range0  = '{valid: 1'b1, index: RANGE_INDEX_W'(variant)};
+        rule.range1  = '{valid: 1'(variant / 64), index: RANGE_INDEX_W'(variant / 128)};
+        rule.rule_id = RULE_ID_W'($urandom);
+        insert_rule(3, FAMILY_V4, rule, status);
+        if (status == ST_OK) begin
+          first_variant = (stored == 0) ? rule : first_variant;
+          last_variant  = rule;
+          stored++;
+        end
+        // Once the bucket pair is full, send the stash inserts back to back
+        if (vif.stash_used == stash_at_start || variant % 16 == 0) begin
+          check_acl_tables($sformatf("spill variant %0d", variant));
+        end
+      end
+      check(status == ST_TABLE_FULL, "a full stash ends in TABLE_FULL");
+      check(32'(vif.stash_used) == STASH_ENTRIES, "stash is full");
+      $display("[%0d] %0d variants stored before TABLE_FULL", vif.cycle, stored);
+
+      rule = first_variant;
+      rule.action = ACTION_W'($urandom);
+      insert_rule(3, FAMILY_V4, rule, status);
+      check(status == ST_EXISTS, "variant in the table is found again");
+      rule = last_variant;
+      rule.prio = PRIO_W'($urandom);
+      insert_rule(3, FAMILY_V4, rule, status);
+      check(status == ST_EXISTS, "variant in the stash is found again");
+      spill_first = first_variant;
+      spill_last  = last_variant;
+      check_acl_tables("after stash full");
+
+      $display("[%0d] busy tuples", vif.cycle);
+      write_mask(3, 1'b1, FAMILY_V4, '1, "mask write on tuple 3 with rules");
+      write_mask(3, 1'b0, FAMILY_V4, '1, "removal of tuple 3 with rules");
+      write_mask(2, 1'b1, FAMILY_V6, '1, "IPv6 mask on tuple 2 with rules in 2 and 3");
+      write_mask(5, 1'b1, FAMILY_V4, '1, "mask on claimed tuple 5");
+    endtask
+
+    task test_colliding_keys();
+      logic [ACL_KEY_W-1:0] differences[$];
+      acl_key_t allowed;
+      acl_rule_t base;
+      status_e status;
+      $display("[%0d] distinct IPv6 keys in one bucket pair", vif.cycle);
+      // Tuple 0 is a full IPv6 mask, so any key bit may differ
+      allowed = '1;
+      kernel_vectors(1'b1, allowed, 2'b11, 6, differences);
+      check(differences.size() == 6, "six ACL hash kernel vectors");
+      base = random_rule();
+      for (int i = 0; i <= 6; i++) begin
+        acl_rule_t rule;
+        rule = base;
+        rule.rule_id = RULE_ID_W'($urandom);
+        if (i > 0) begin
+          rule.key = base.key ^ acl_key_t'(differences[i-1]);
+        end
+        insert_rule(0, FAMILY_V6, rule, status);
+        check_acl_tables($sformatf("IPv6 collision %0d", i));
+      end
+    endtask
+
+    task test_random_hosts();
+      int unsigned outcome[status_e];
+      host_key_t keys[$];
+      $display("[%0d] %0d random host inserts", vif.cycle, RANDOM_HOST_INSERTS);
+      for (int n = 0; n < RANDOM_HOST_INSERTS; n++) begin
+        host_key_t key;
+        status_e   status;
+        key = {VRF_W'($urandom), random_address()};
+        if ($urandom_range(4) == 0 && keys.size() > 0) begin
+          key = keys[$urandom_range(keys.size()-1)];
+        end
+        host_update(OP_HOST_INSERT, key, NEXT_HOP_W'($urandom), status);
+        if (status == ST_OK) begin
+          keys.push_back(key);
+        end
+        outcome[status]++;
+      end
+      foreach (outcome[status]) begin
+        $display("  %s: %0d", status.name(), outcome[status]);
+      end
+    endtask
+
+    task test_host_full();
+      logic [ACL_KEY_W-1:0] differences[$];
+      host_key_t base;
+      status_e status;
+      $display("[%0d] host bucket pair filled to TABLE_FULL", vif.cycle);
+      kernel_vectors(1'b0, ACL_KEY_W'({HOST_HASH_IN_W{1'b1}}), 2'b11, 5, differences);
+      check(differences.size() == 5, "five host hash kernel vectors");
+      base = {VRF_W'($urandom), random_address()};
+      colliding_hosts.delete();
+      for (int i = 0; i <= 5; i++) begin
+        host_key_t key;
+        key = base ^ ((i > 0) ? host_key_t'(differences[i-1]) : '0);
+        colliding_hosts.push_back(key);
+        host_update(OP_HOST_INSERT, key, NEXT_HOP_W'($urandom), status);
+      end
+      check(status == ST_TABLE_FULL, "sixth route on a full bucket pair gets TABLE_FULL");
+      host_update(OP_HOST_INSERT, base ^ host_key_t'(differences[0]), NEXT_HOP_W'($urandom),
+                  status);
+      check(status == ST_EXISTS, "stored colliding route is found again");
+    endtask
+
+    // Pick a stored rule at random and scramble the key bits outside its mask
+    function void pick_rule(output int unsigned tuple, output family_e family,
+                            output acl_rule_t rule);
+      stored_t pick;
+      acl_key_t noise;
+      int unsigned skip;
+      skip = $urandom_range(model.total_rules() - 1);
+      void'(model.rules.first(pick));
+      repeat (skip) void'(model.rules.next(pick));
+      tuple = pick[ACL_RULE_W+:TUPLE_W];
+      family = model.tuples[tuple].family;
+      rule = acl_rule_t'(pick[ACL_RULE_W-1:0]);
+      noise = random_rule().key;
+      rule.key = rule.key | (noise & ~model.tuples[tuple].mask);
+    endfunction
+
+    task test_acl_delete();
+      acl_rule_t rule;
+      status_e status;
+      int unsigned outcome[status_e];
+      $display("[%0d] ACL delete and stash refill", vif.cycle);
+      delete_rule(3, FAMILY_V4, spill_first, status);
+      check_acl_tables("table variant deleted");
+      rule = spill_first;
+      rule.range0 = '{valid: 1'b0, index: RANGE_INDEX_W'(5)};
+      rule.range1 = '{valid: 1'b1, index: RANGE_INDEX_W'(63)};
+      insert_rule(3, FAMILY_V4, rule, status);
+      check_acl_tables("refilled bucket pair spills again");
+      delete_rule(3, FAMILY_V4, spill_last, status);
+      check_acl_tables("stash variant deleted");
+      delete_rule(3, FAMILY_V4, spill_last, status);
+      check(status == ST_NOT_FOUND, "second delete of a rule is NOT_FOUND");
+      delete_rule(5, FAMILY_V4, random_rule(), status);
+      delete_rule(4, FAMILY_V4, random_rule(), status);
+
+      $display("[%0d] 200 random ACL deletes", vif.cycle);
+      for (int n = 0; n < 200; n++) begin
+        int unsigned tuple;
+        family_e family;
+        if ($urandom_range(4) == 0 || model.total_rules() == 0) begin
+          tuple  = 2 + $urandom_range(1);
+          family = FAMILY_V4;
+          rule   = random_rule();
+        end else begin
+          pick_rule(tuple, family, rule);
+        end
+        delete_rule(tuple, family, rule, status);
+        outcome[status]++;
+        check_acl_tables($sformatf("random delete %0d", n));
+      end
+      foreach (outcome[status]) begin
+        $display("  %s: %0d", status.name(), outcome[status]);
+      end
+      $display("  stash refills so far: %0d", refills);
+      check(refills > 1, "deletes refilled table slots from the stash");
+
+      $display("[%0d] empty tuple 3, then change its mask", vif.cycle);
+      while (model.rule_count[3] > 0) begin
+        int unsigned tuple;
+        family_e family;
+        pick_rule(tuple, family, rule);
+        if (tuple == 3) begin
+          delete_rule(tuple, family, rule, status);
+        end
+      end
+      check_acl_tables("tuple 3 emptied");
+      write_mask(3, 1'b1, FAMILY_V4, '1, "mask write on emptied tuple 3");
+    endtask
+
+    // Two keys share the way 0 bucket only, so the stash holds entries that suit one way of a
+    // freed slot but not the other
+    task test_one_way_refill();
+      logic [ACL_KEY_W-1:0] differences[$];
+      acl_key_t allowed;
+      acl_rule_t first;
+      acl_rule_t second;
+      acl_rule_t variants[$];
+      status_e status;
+      int unsigned pick;
+      $display("[%0d] refill matches the way of the freed slot", vif.cycle);
+      allowed = model.tuples[6].mask;
+      allowed.src[ADDR_W-1:V4_ADDR_W] = '0;
+      allowed.dst[ADDR_W-1:V4_ADDR_W] = '0;
+      kernel_vectors(1'b1, allowed, 2'b01, 8, differences);
+      first  = model.masked(6, FAMILY_V4, random_rule());
+      second = first;
+      pick   = 0;
+      do begin
+        second.key = first.key ^ acl_key_t'(differences[pick]);
+        pick++;
+      end while (acl_bucket(
+          second.key, 1
+      ) == acl_bucket(
+          first.key, 1
+      ) && pick < differences.size());
+      check(acl_bucket(second.key, 0) == acl_bucket(first.key, 0) && acl_bucket(second.key, 1
+            ) != acl_bucket(first.key, 1), "keys share only the way 0 bucket");
+
+      // Fill both buckets of the first key and spill one variant of each key
+      for (int i = 0; i < 5; i++) begin
+        first.range0  = '{valid: 1'b1, index: RANGE_INDEX_W'(i)};
+        first.rule_id = RULE_ID_W'($urandom);
+        insert_rule(6, FAMILY_V4, first, status);
+        read_acl_image();
+        variants.push_back(first);
+      end
+      for (int i = 0; i < 3; i++) begin
+        second.range0  = '{valid: 1'b1, index: RANGE_INDEX_W'(i)};
+        second.rule_id = RULE_ID_W'($urandom);
+        insert_rule(6, FAMILY_V4, second, status);
+        read_acl_image();
+      end
+      check_acl_tables("one-way collision set");
+
+      // Drop the first key's stash entry, then free its way 1 slots before its way 0 slots
+      delete_rule(6, FAMILY_V4, variants[4], status);
+      check_acl_tables("first key's stash entry deleted");
+      for (int i = 3; i >= 0; i--) begin
+        delete_rule(6, FAMILY_V4, variants[i], status);
+        check_acl_tables($sformatf("first key variant %0d deleted", i));
+      end
+    endtask
+
+    task test_host_updates();
+      host_key_t keys[$];
+      host_key_t key;
+      status_e status;
+      $display("[%0d] host replace and delete", vif.cycle);
+      foreach (model.hosts[entry]) begin
+        keys.push_back(entry);
+      end
+      // Free one slot of the full bucket pair, then the refused route fits
+      host_update(OP_HOST_DELETE, colliding_hosts[2], '0, status);
+      check(status == ST_OK, "delete from the full bucket pair");
+      host_update(OP_HOST_INSERT, colliding_hosts[5], NEXT_HOP_W'($urandom), status);
+      check(status == ST_OK, "refused route fits after the delete");
+
+      for (int n = 0; n < 60; n++) begin
+        key = keys[$urandom_range(keys.size()-1)];
+        host_update(($urandom_range(1) == 0) ? OP_HOST_REPLACE : OP_HOST_DELETE, key,
+                    NEXT_HOP_W'($urandom), status);
+      end
+      key = keys[0];
+      if (model.hosts.exists(key)) begin
+        host_update(OP_HOST_REPLACE, key, model.hosts[key], status);
+      end
+      key = {VRF_W'($urandom), random_address()};
+      host_update(OP_HOST_REPLACE, key, NEXT_HOP_W'($urandom), status);
+      check(status == ST_NOT_FOUND, "replace of a missing route");
+      host_update(OP_HOST_DELETE, key, '0, status);
+      check(status == ST_NOT_FOUND, "delete of a missing route");
+
+      check_host_table("after host replace and delete");
+    endtask
+
+    task test_reset();
+      cmd_t command;
+      acl_rule_t rule;
+      status_e status;
+      $display("[%0d] reset in mid-command", vif.cycle);
+      rule = random_rule();
+      // Hold a second insert behind the fence, then reset
+      insert_rule(6, FAMILY_V4, rule, status);
+      rule = random_rule();
+      @(negedge vif.clk);
+      vif.cmd = rule_command(OP_ACL_INSERT, 6, FAMILY_V4, rule);
+      vif.cmd_valid = 1'b1;
+      @(negedge vif.clk);
+      vif.cmd_valid = 1'b0;
+      repeat (12) @(negedge vif.clk);
+      check(!vif.cmd_ready, "insert waits at the fence");
+      apply_reset(3);
+      check(vif.cmd_ready && !vif.cmd_done, "ready in the first cycle after reset");
+
+      // Accept a command in the first cycle after reset and insert during the sweep
+      write_mask(6, 1'b1, FAMILY_V4, '1, "mask write right after reset");
+      check(vif.sweep, "sweep still running");
+      insert_rule(6, FAMILY_V4, random_rule(), status);
+      check(status == ST_OK, "insert issued during the sweep");
+      wait_sweep();
+      check_acl_tables("after reset");
+      check_host_table("after reset");
+    endtask
+
+    // Run every test from reset
+    task run();
+      vif.cmd_valid = 1'b0;
+      vif.cmd = '0;
+      vif.peek_acl_en = 1'b0;
+      vif.peek_acl_addr = '0;
+      vif.peek_host_en = 1'b0;
+      vif.peek_host_addr = '0;
+      apply_reset(4);
+      wait_sweep();
+      $display("[%0d] sweep done", vif.cycle);
+
+      test_tuple_masks();
+      test_range_writes();
+      test_rule_refusals();
+      test_random_rules();
+      test_colliding_keys();
+      test_stash_spill();
+      test_random_hosts();
+      test_host_full();
+      check_host_table("after host inserts");
+      test_acl_delete();
+      test_one_way_refill();
+      test_host_updates();
+      test_reset();
+
+      $display("%0d passed, %0d failed", passed, failed);
+    endtask
+  endclass
+
+endpackage
