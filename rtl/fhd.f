@@ -2,6 +2,7 @@ rtl/fhd_pkg.sv
 rtl/fhd_h3_pkg.sv
 rtl/fhd_alloc_pkg.sv
 rtl/fhd_acl_pkg.sv
+rtl/fhd_aupd_pkg.sv
 rtl/fhd_slot_if.sv
 rtl/fhd_bank_if.sv
 rtl/fhd_cmd_if.sv
@@ -41,5 +42,6 @@ rtl/fhd_alloc.sv
 rtl/fhd_aupd_hash.sv
 rtl/fhd_aupd_stash_scan.sv
 rtl/fhd_aupd_acl_slots.sv
+rtl/fhd_aupd_search.sv
 rtl/fhd_aupd.sv
 rtl/fhd_top.sv

@@ -2,6 +2,7 @@
 
 module fhd_aupd
   import fhd_pkg::*;
+  import fhd_aupd_pkg::*;
 (
     input logic               clk,
     input logic               rst_n,
@@ -20,13 +21,18 @@ module fhd_aupd
   localparam logic [ACL_BANKS-1:0] WAY0_BANKS = {(ACL_BANKS / 2) {2'b01}};
   localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(ACL_DRAIN - 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_CHECK,
     S_HASH,
     S_READ,
     S_MATCH,
     S_PLACE,
+    S_SEARCH,
+    S_MOVE_READ,
+    S_MOVE_WAIT,
+    S_MOVE_BUILD,
+    S_MOVE_WRITE,
     S_WRITE,
     S_REFILL,
     S_STASH,
@@ -206,6 +212,62 @@ module fhd_aupd
 
   assign rule_wide = (cmd_q.family == FAMILY_V6);
 
+  // Search and move phases
+  logic                                     searching;
+  logic                                     moving;
+  logic                                     search_start;
+  logic [SEARCH_WAYS-1:0]                   search_read_req;
+  logic [SEARCH_WAYS-1:0][    BUCKET_W-1:0] search_read_index;
+  logic [SEARCH_WAYS-1:0]                   search_read_ack;
+  logic [SEARCH_WAYS-1:0]                   search_read_rvalid;
+  logic [SEARCH_WAYS-1:0][SEARCH_SLOTS-1:0] search_row_used;
+  logic                                     job_valid;
+  logic                                     job_way;
+  logic                                     job_slot;
+  logic                                     child_valid;
+  logic [SEARCH_WAYS-1:0][    BUCKET_W-1:0] child_bucket;
+  logic                                     search_finished;
+  logic                                     search_found;
+  logic [    MOVES_W-1:0]                   search_moves;
+  logic [    READS_W-1:0]                   search_reads;
+  logic                                     path_next;
+  logic                                     path_way;
+  logic [   BUCKET_W-1:0]                   path_index;
+  logic                                     path_slot;
+  logic                                     path_root;
+  logic [   BUCKET_W-1:0]                   source_index;
+  logic                                     source_slot;
+  logic [SEARCH_WAYS-1:0][    BUCKET_W-1:0] move_index;
+
+  assign searching = (state_q == S_SEARCH);
+  assign moving = (state_q == S_MOVE_READ) || (state_q == S_MOVE_WAIT) ||
+      (state_q == S_MOVE_BUILD) || (state_q == S_MOVE_WRITE);
+
+  // Take the key of a displaced entry from the row that was just read. Only its key is hashed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  acl_rule_t                      job_rule;
+  /* verilator lint_on UNUSEDSIGNAL */
+  acl_key_t                       acl_hash_in;
+  logic                           acl_hash_in_valid;
+  logic      [HOST_HASH_IN_W-1:0] host_hash_in;
+  logic                           host_hash_in_valid;
+
+  always_comb begin
+    if (wide_q) begin
+      job_rule = unpack_v6_rule(acl_rows_q[job_way][1][job_slot].payload,
+                                acl_rows_q[job_way][0][job_slot].payload);
+    end else begin
+      job_rule = unpack_v4_rule(acl_rows_q[job_way][0][job_slot].payload);
+    end
+  end
+
+  assign acl_hash_in = searching ? job_rule.key : rule_q.key;
+  assign acl_hash_in_valid = acl_hash_start_q || (searching && !is_host && job_valid);
+  assign host_hash_in = searching ?
+      {host_rows_q[job_way][job_slot].vrf, host_rows_q[job_way][job_slot].addr} :
+      {cmd_q.vrf, cmd_q.addr};
+  assign host_hash_in_valid = host_hash_start_q || (searching && is_host && job_valid);
+
   // Hash the masked key and the host key
   logic                                   acl_hash_valid;
   logic [ ACL_WAYS-1:0][ ACL_INDEX_W-1:0] acl_hash_bucket;
@@ -221,8 +283,8 @@ module fhd_aupd
   ) u_acl_hash (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(acl_hash_start_q),
-      .in_data(rule_q.key),
+      .in_valid(acl_hash_in_valid),
+      .in_data(acl_hash_in),
       .out_valid(acl_hash_valid),
       .bucket(acl_hash_bucket)
   );
@@ -236,8 +298,8 @@ module fhd_aupd
   ) u_host_hash (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(host_hash_start_q),
-      .in_data({cmd_q.vrf, cmd_q.addr}),
+      .in_valid(host_hash_in_valid),
+      .in_data(host_hash_in),
       .out_valid(host_hash_valid),
       .bucket(host_hash_bucket)
   );
@@ -304,7 +366,51 @@ module fhd_aupd
     end
   end
 
-  // Pick the first free slot for an insert, or the matching slot otherwise, way 0 first
+  // Search for a path of moves when both buckets are full
+  localparam logic [SEARCH_WAYS-1:0][ACL_BANKS-1:0] WAY_BANKS = {~WAY0_BANKS, WAY0_BANKS};
+
+  for (genvar w = 0; w < SEARCH_WAYS; w++) begin : g_search_port
+    assign search_read_ack[w] = is_host ? host_ack[w] : |(acl_ack & acl_target_q & WAY_BANKS[w]);
+    assign search_read_rvalid[w] = is_host ? host_rvalid[w] :
+        |(acl_rvalid & acl_target_q & WAY_BANKS[w]);
+    assign search_row_used[w] = is_host ? host_occupied[w] : acl_occupied[w];
+    assign child_bucket[w] = is_host ? BUCKET_W'(host_hash_bucket[w]) :
+        BUCKET_W'(acl_hash_bucket[w]);
+    assign move_index[w] = (path_way == 1'(w)) ? path_index : source_index;
+  end
+
+  assign child_valid = is_host ? host_hash_valid : acl_hash_valid;
+
+  fhd_aupd_search u_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(search_start),
+      .root(is_host ? {BUCKET_W'(host_bucket_q[1]), BUCKET_W'(host_bucket_q[0])} :
+          {BUCKET_W'(acl_bucket_q[1]), BUCKET_W'(acl_bucket_q[0])}),
+      .read_req(search_read_req),
+      .read_index(search_read_index),
+      .read_ack(search_read_ack),
+      .read_rvalid(search_read_rvalid),
+      .row_used(search_row_used),
+      .job_valid(job_valid),
+      .job_way(job_way),
+      .job_slot(job_slot),
+      .child_valid(child_valid),
+      .child_bucket(child_bucket),
+      .finished(search_finished),
+      .found(search_found),
+      .moves(search_moves),
+      .reads(search_reads),
+      .path_next(path_next),
+      .path_way(path_way),
+      .path_index(path_index),
+      .path_slot(path_slot),
+      .path_root(path_root),
+      .source_index(source_index),
+      .source_slot(source_slot)
+  );
+
+  // Pick a free slot for an insert, or the matching slot otherwise, way 0 first
   logic [1:0][1:0] free_slots;
   logic [1:0][1:0] match_slots;
   logic [1:0][1:0] target_slots;
@@ -329,7 +435,11 @@ module fhd_aupd
     slot_free = |free_slots;
     in_table = |match_slots;
     place_way = ~|target_slots[0];
-    place_slot = ~target_slots[place_way][0];
+    // Fill the emptier bucket first, because balanced buckets leave the search more free slots
+    if (is_insert && (&free_slots[1]) && !(&free_slots[0])) begin
+      place_way = 1'b1;
+    end
+    place_slot  = ~target_slots[place_way][0];
     refill_here = is_acl_delete && refill_found[place_way];
   end
 
@@ -368,16 +478,20 @@ module fhd_aupd
   // move changes no lookup result.
   for (genvar b = 0; b < ACL_BANKS; b++) begin : g_acl_request
     assign acl_req[b] = acl_read_pending_q[b] ||
+        (searching && !is_host && acl_target_q[b] && search_read_req[b%ACL_WAYS]) ||
         (acl_write_pending_q[b] && (fence_open || !publishing_q));
     assign acl_we[b] = acl_write_pending_q[b];
-    assign acl_addr[b] = acl_bucket_q[b%ACL_WAYS];
+    assign acl_addr[b] = searching ? ACL_INDEX_W'(search_read_index[b%ACL_WAYS]) :
+        (moving ? ACL_INDEX_W'(move_index[b%ACL_WAYS]) : acl_bucket_q[b%ACL_WAYS]);
     assign acl_wdata[b] = acl_write_rows_q[wide_q?((b/ACL_WAYS)%2) : 0];
   end
 
   for (genvar w = 0; w < HOST_WAYS; w++) begin : g_host_request
-    assign host_req[w] = host_read_pending_q[w] || (host_write_pending_q[w] && fence_open);
+    assign host_req[w] = host_read_pending_q[w] || (searching && is_host && search_read_req[w]) ||
+        (host_write_pending_q[w] && (fence_open || !publishing_q));
     assign host_we[w] = host_write_pending_q[w];
-    assign host_addr[w] = host_bucket_q[w];
+    assign host_addr[w] = searching ? search_read_index[w] :
+        (moving ? move_index[w] : host_bucket_q[w]);
     assign host_wdata[w] = host_write_row_q;
   end
 
@@ -417,6 +531,9 @@ module fhd_aupd
       ((acl_write_pending_q & ~acl_ack) == '0) && ((host_write_pending_q & ~host_ack) == '0);
   assign table_publish = publishing_q && ((|acl_write_ack) || (|host_write_ack) || stash_wr_ack);
   assign cmd_publish = table_publish || tuple_we || range_we;
+
+  assign search_start = (state_q == S_PLACE) && is_insert && !found && !slot_free;
+  assign path_next = (state_q == S_MOVE_WRITE) && write_last && !path_root;
 
   assign cmd_ready = (state_q == S_IDLE);
   assign cmd_done = (state_q == S_FINISH);
@@ -510,21 +627,79 @@ module fhd_aupd
         end
 
         S_PLACE: begin
-          publishing_q <= 1'b1;
           refill_q <= refill_here;
-          if (is_insert ? (found || !(slot_free || (is_acl_insert && stash_free_found_q))) :
-                          !found) begin
+          if (is_insert ? found : !found) begin
             state_q <= S_FINISH;
           end else if (is_insert ? slot_free : in_table) begin
+            publishing_q <= 1'b1;
             if (is_host) begin
               host_write_pending_q <= place_way ? 2'b10 : 2'b01;
             end else begin
               acl_write_pending_q <= acl_target_q & (place_way ? ~WAY0_BANKS : WAY0_BANKS);
             end
             state_q <= S_WRITE;
+          end else if (is_insert) begin
+            state_q <= S_SEARCH;
           end else begin
+            publishing_q <= 1'b1;
             stash_pending_q <= 1'b1;
             state_q <= S_STASH;
+          end
+        end
+
+        // Fall back to the stash, or refuse, when no path was found
+        S_SEARCH: begin
+          if (search_finished) begin
+            if (search_found) begin
+              state_q <= S_MOVE_READ;
+            end else if (is_acl_insert && stash_free_found_q) begin
+              publishing_q <= 1'b1;
+              stash_pending_q <= 1'b1;
+              state_q <= S_STASH;
+            end else begin
+              state_q <= S_FINISH;
+            end
+          end
+        end
+
+        // Read the bucket to write and the bucket its new entry comes from
+        S_MOVE_READ: begin
+          if (is_host) begin
+            host_read_pending_q <= HOST_WAYS'(1) << path_way;
+            host_outstanding_q  <= HOST_WAYS'(1) << path_way;
+            if (!path_root) begin
+              host_read_pending_q <= '1;
+              host_outstanding_q  <= '1;
+            end
+          end else begin
+            acl_read_pending_q <= acl_target_q & (WAY_BANKS[path_way] |
+                (path_root ? '0 : WAY_BANKS[!path_way]));
+            acl_outstanding_q <= acl_target_q & (WAY_BANKS[path_way] |
+                (path_root ? '0 : WAY_BANKS[!path_way]));
+          end
+          state_q <= S_MOVE_WAIT;
+        end
+
+        S_MOVE_WAIT: begin
+          if ((acl_outstanding_q & ~acl_rvalid) == '0 && (host_outstanding_q & ~host_rvalid) == '0) begin
+            state_q <= S_MOVE_BUILD;
+          end
+        end
+
+        // Only the write of the new entry at the root publishes
+        S_MOVE_BUILD: begin
+          publishing_q <= path_root;
+          if (is_host) begin
+            host_write_pending_q <= HOST_WAYS'(1) << path_way;
+          end else begin
+            acl_write_pending_q <= acl_target_q & WAY_BANKS[path_way];
+          end
+          state_q <= S_MOVE_WRITE;
+        end
+
+        S_MOVE_WRITE: begin
+          if (write_last) begin
+            state_q <= path_root ? S_FINISH : S_MOVE_READ;
           end
         end
 
@@ -618,17 +793,38 @@ module fhd_aupd
         stash_free_index_q <= scan_free_index;
       end
 
-      S_READ: begin
+      S_READ, S_SEARCH, S_MOVE_WAIT: begin
         for (int unsigned b = 0; b < ACL_BANKS; b++) begin
-          if (acl_rvalid[b] && acl_outstanding_q[b]) begin
+          if (acl_rvalid[b] && acl_target_q[b]) begin
             acl_rows_q[b%ACL_WAYS][wide_q?((b/ACL_WAYS)%2) : 0] <= acl_rdata[b];
           end
         end
         for (int unsigned w = 0; w < HOST_WAYS; w++) begin
-          if (host_rvalid[w] && host_outstanding_q[w]) begin
+          if (host_rvalid[w]) begin
             host_rows_q[w] <= host_rdata[w];
           end
         end
+        if (searching && search_finished) begin
+          if (search_found) begin
+            detail_q[DETAIL_MOVES_LSB+:DETAIL_MOVES_W] <= search_moves;
+          end else if (is_acl_insert && stash_free_found_q) begin
+            detail_q[DETAIL_STASH] <= 1'b1;
+          end else begin
+            status_q <= ST_TABLE_FULL;
+          end
+        end
+      end
+
+      // Move the parent's entry in, or the new entry at the root
+      S_MOVE_BUILD: begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          acl_write_rows_q[h] <= acl_rows_q[path_way][h];
+          acl_write_rows_q[h][path_slot] <= path_root ? new_acl_slot[h] :
+              acl_rows_q[!path_way][h][source_slot];
+        end
+        host_write_row_q <= host_rows_q[path_way];
+        host_write_row_q[path_slot] <= path_root ? new_host_slot :
+            host_rows_q[!path_way][source_slot];
       end
 
       S_MATCH: begin
@@ -657,12 +853,6 @@ module fhd_aupd
           status_q <= ST_EXISTS;
         end else if (!is_insert && !found) begin
           status_q <= ST_NOT_FOUND;
-        end else if (is_insert && !slot_free) begin
-          if (is_acl_insert && stash_free_found_q) begin
-            detail_q[DETAIL_STASH] <= 1'b1;
-          end else begin
-            status_q <= ST_TABLE_FULL;
-          end
         end
       end
 
@@ -676,7 +866,7 @@ module fhd_aupd
       end
 
       // Hold the captured values
-      S_REFILL, S_STASH, S_CONFIG, S_DRAIN, S_FINISH: begin
+      S_REFILL, S_STASH, S_CONFIG, S_DRAIN, S_FINISH, S_MOVE_READ, S_MOVE_WRITE: begin
       end
 
       default: begin

@@ -2,6 +2,7 @@
 
 module fhd_aupd_chk
   import fhd_pkg::*;
+  import fhd_aupd_pkg::*;
 (
     input logic                                               clk,
     input logic                                               rst_n,
@@ -9,6 +10,11 @@ module fhd_aupd_chk
     input logic                                               cmd_ready,
     input logic                                               cmd_done,
     input status_e                                            cmd_status,
+    // Only the move count of the detail is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         [     DETAIL_W-1:0]                   cmd_detail,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                               inserting,
     input logic                                               cmd_publish,
     input logic                                               fence_open,
     input logic         [    ACL_BANKS-1:0]                   acl_req,
@@ -16,17 +22,25 @@ module fhd_aupd_chk
     input logic         [    ACL_BANKS-1:0][ ACL_INDEX_W-1:0] acl_addr,
     input acl_row_t     [    ACL_BANKS-1:0]                   acl_wdata,
     input logic         [    ACL_BANKS-1:0]                   acl_ack,
+    input logic         [    ACL_BANKS-1:0]                   acl_rvalid,
+    input acl_row_t     [    ACL_BANKS-1:0]                   acl_rdata,
     input logic         [    HOST_WAYS-1:0]                   host_req,
     input logic         [    HOST_WAYS-1:0]                   host_we,
     input logic         [    HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_addr,
     input host_row_t    [    HOST_WAYS-1:0]                   host_wdata,
     input logic         [    HOST_WAYS-1:0]                   host_ack,
+    input logic         [    HOST_WAYS-1:0]                   host_rvalid,
+    input host_row_t    [    HOST_WAYS-1:0]                   host_rdata,
     input logic                                               stash_wr_req,
     input logic                                               stash_wr_ack,
     input logic         [STASH_INDEX_W-1:0]                   stash_wr_index,
     input stash_entry_t                                       stash_wr_entry,
     input stash_entry_t [STASH_ENTRIES-1:0]                   stash_entries,
     input logic                                               publishing,
+    input logic                                               searching,
+    input logic                                               moving,
+    input logic                                               search_finished,
+    input logic         [      READS_W-1:0]                   search_reads,
     input logic                                               tuple_we,
     input logic                                               range_we,
     input logic         [STASH_COUNT_W-1:0]                   stash_used,
@@ -86,11 +100,16 @@ module fhd_aupd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       publishing && |(acl_req & acl_we) |-> fence_open);
   a_host_write_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) |(host_req & host_we) |-> fence_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      publishing && |(host_req & host_we) |-> fence_open);
   a_stash_write_fence :
   assert property (@(posedge clk) disable iff (!rst_n) publishing && stash_wr_req |-> fence_open);
   a_host_publishing :
-  assert property (@(posedge clk) disable iff (!rst_n) |(host_req & host_we) |-> publishing);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(host_req & host_we) |-> publishing || moving);
+  a_acl_moving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(acl_req & acl_we) && !publishing |-> moving || !inserting);
   a_acl_write_together :
   assert property (@(posedge clk) disable iff (!rst_n)
       |(acl_ack & acl_we) |-> (acl_ack & acl_we) == (acl_req & acl_we));
@@ -137,11 +156,183 @@ module fhd_aupd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       stash_wr_req && !stash_wr_entry.valid |-> stash_entries[stash_wr_index].valid);
 
-  // Stash search keeps step with the hash
+  // Stash search keeps step with the hash, which the path search also uses
   a_scan_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) acl_hash_valid == scan_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) scan_valid |-> acl_hash_valid);
   a_stash_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stash_used) <= STASH_ENTRIES);
+
+  // Keep the last known contents of every row that a command reads or writes
+  logic       [ACL_BANKS-1:0]                   acl_known_q;
+  logic       [ACL_BANKS-1:0][ ACL_INDEX_W-1:0] acl_known_addr_q;
+  logic       [ACL_BANKS-1:0][ ACL_INDEX_W-1:0] acl_read_addr_q;
+  acl_row_t   [ACL_BANKS-1:0]                   acl_known_row_q;
+  logic       [ACL_BANKS-1:0]                   acl_moved_q;
+  acl_slot_t  [ACL_BANKS-1:0]                   acl_moved_slot_q;
+  logic       [HOST_WAYS-1:0]                   host_known_q;
+  logic       [HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_known_addr_q;
+  logic       [HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_read_addr_q;
+  host_row_t  [HOST_WAYS-1:0]                   host_known_row_q;
+  logic       [HOST_WAYS-1:0]                   host_moved_q;
+  host_slot_t [HOST_WAYS-1:0]                   host_moved_slot_q;
+  logic       [ACL_BANKS-1:0]                   acl_write_ack;
+  logic       [HOST_WAYS-1:0]                   host_write_ack;
+
+  assign acl_write_ack  = acl_ack & acl_we;
+  assign host_write_ack = host_ack & host_we;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (cmd_valid && cmd_ready)) begin
+      acl_known_q  <= '0;
+      acl_moved_q  <= '0;
+      host_known_q <= '0;
+      host_moved_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < ACL_BANKS; b++) begin
+        if (acl_ack[b] && !acl_we[b]) begin
+          acl_read_addr_q[b] <= acl_addr[b];
+        end
+        if (acl_rvalid[b]) begin
+          acl_known_q[b] <= 1'b1;
+          acl_known_addr_q[b] <= acl_read_addr_q[b];
+          acl_known_row_q[b] <= acl_rdata[b];
+        end
+        if (acl_write_ack[b]) begin
+          acl_known_q[b] <= 1'b1;
+          acl_known_addr_q[b] <= acl_addr[b];
+          acl_known_row_q[b] <= acl_wdata[b];
+          for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
+            if (acl_wdata[b][s].valid && (acl_wdata[b][s] != acl_known_row_q[b][s])) begin
+              acl_moved_q[b] <= 1'b1;
+              acl_moved_slot_q[b] <= acl_wdata[b][s];
+            end
+          end
+        end
+      end
+      for (int unsigned w = 0; w < HOST_WAYS; w++) begin
+        if (host_ack[w] && !host_we[w]) begin
+          host_read_addr_q[w] <= host_addr[w];
+        end
+        if (host_rvalid[w]) begin
+          host_known_q[w] <= 1'b1;
+          host_known_addr_q[w] <= host_read_addr_q[w];
+          host_known_row_q[w] <= host_rdata[w];
+        end
+        if (host_write_ack[w]) begin
+          host_known_q[w] <= 1'b1;
+          host_known_addr_q[w] <= host_addr[w];
+          host_known_row_q[w] <= host_wdata[w];
+          for (int unsigned s = 0; s < HOST_SLOTS; s++) begin
+            if (host_wdata[w][s].valid && (host_wdata[w][s] != host_known_row_q[w][s])) begin
+              host_moved_q[w] <= 1'b1;
+              host_moved_slot_q[w] <= host_wdata[w][s];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Judge every table write against the row it rewrites. During an insert, an entry may leave
+  // a slot only if the previous write to the other way placed exactly that entry.
+  logic [ACL_BANKS-1:0] acl_blind;
+  logic [ACL_BANKS-1:0] acl_lost;
+  logic [ACL_BANKS-1:0] acl_wide_change;
+  logic [HOST_WAYS-1:0] host_blind;
+  logic [HOST_WAYS-1:0] host_lost;
+  logic [HOST_WAYS-1:0] host_wide_change;
+
+  always_comb begin
+    for (int unsigned b = 0; b < ACL_BANKS; b++) begin
+      int unsigned changed;
+      changed = 0;
+      acl_blind[b] = acl_write_ack[b] && !(acl_known_q[b] && (acl_known_addr_q[b] == acl_addr[b]));
+      acl_lost[b] = 1'b0;
+      for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
+        if (acl_wdata[b][s] != acl_known_row_q[b][s]) begin
+          changed++;
+          if (inserting && acl_known_row_q[b][s].valid &&
+              !(acl_moved_q[b^1] && (acl_moved_slot_q[b^1] == acl_known_row_q[b][s]))) begin
+            acl_lost[b] = acl_write_ack[b];
+          end
+        end
+      end
+      acl_wide_change[b] = acl_write_ack[b] && (changed > 1);
+    end
+    for (int unsigned w = 0; w < HOST_WAYS; w++) begin
+      int unsigned changed;
+      changed = 0;
+      host_blind[w] = host_write_ack[w] &&
+          !(host_known_q[w] && (host_known_addr_q[w] == host_addr[w]));
+      host_lost[w] = 1'b0;
+      for (int unsigned s = 0; s < HOST_SLOTS; s++) begin
+        if (host_wdata[w][s] != host_known_row_q[w][s]) begin
+          changed++;
+          if (inserting && host_known_row_q[w][s].valid &&
+              !(host_moved_q[w^1] && (host_moved_slot_q[w^1] == host_known_row_q[w][s]))) begin
+            host_lost[w] = host_write_ack[w];
+          end
+        end
+      end
+      host_wide_change[w] = host_write_ack[w] && (changed > 1);
+    end
+  end
+
+  a_acl_read_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n) acl_blind == '0);
+  a_acl_copy_before_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) acl_lost == '0);
+  a_acl_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) acl_wide_change == '0);
+  a_host_read_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n) host_blind == '0);
+  a_host_copy_before_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) host_lost == '0);
+  a_host_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) host_wide_change == '0);
+
+  // Count the bucket reads of the search and the moves of the command
+  localparam logic [ACL_BANKS-1:0] WAY0_BANKS = {(ACL_BANKS / 2) {2'b01}};
+
+  int unsigned search_reads_q;
+  int unsigned moves_q;
+  int unsigned step_reads;
+
+  always_comb begin
+    step_reads = 0;
+    if (|(acl_ack & ~acl_we & WAY0_BANKS) || (host_ack[0] && !host_we[0])) begin
+      step_reads++;
+    end
+    if (|(acl_ack & ~acl_we & ~WAY0_BANKS) || (host_ack[1] && !host_we[1])) begin
+      step_reads++;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (cmd_valid && cmd_ready)) begin
+      search_reads_q <= SEARCH_WAYS;
+      moves_q <= 0;
+    end else begin
+      if (searching) begin
+        search_reads_q <= search_reads_q + step_reads;
+      end
+      if (!publishing && inserting && ((|acl_write_ack) || (|host_write_ack))) begin
+        moves_q <= moves_q + 1;
+      end
+    end
+  end
+
+  a_search_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) search_reads_q <= MAX_READS);
+  a_search_reads_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      searching && search_finished |=> search_reads_q == 32'(search_reads));
+  a_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) moves_q <= MAX_MOVES);
+  a_moves_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_done |-> 32'(cmd_detail[DETAIL_MOVES_LSB+:DETAIL_MOVES_W]) == ((cmd_status == ST_OK) ?
+      moves_q : 0));
 
 endmodule
 
@@ -152,6 +343,8 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .cmd_ready(cmd_ready),
     .cmd_done(cmd_done),
     .cmd_status(cmd_status),
+    .cmd_detail(cmd_detail),
+    .inserting(is_insert),
     .cmd_publish(cmd_publish),
     .fence_open(fence_open),
     .acl_req(acl_req),
@@ -159,17 +352,25 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .acl_addr(acl_addr),
     .acl_wdata(acl_wdata),
     .acl_ack(acl_ack),
+    .acl_rvalid(acl_rvalid),
+    .acl_rdata(acl_rdata),
     .host_req(host_req),
     .host_we(host_we),
     .host_addr(host_addr),
     .host_wdata(host_wdata),
     .host_ack(host_ack),
+    .host_rvalid(host_rvalid),
+    .host_rdata(host_rdata),
     .stash_wr_req(stash_wr_req),
     .stash_wr_ack(stash_wr_ack),
     .stash_wr_index(stash.wr_index),
     .stash_wr_entry(stash.wr_entry),
     .stash_entries(stash_entries),
     .publishing(publishing_q),
+    .searching(searching),
+    .moving(moving),
+    .search_finished(search_finished),
+    .search_reads(search_reads),
     .tuple_we(tuple_we),
     .range_we(range_we),
     .stash_used(stash_used),

@@ -4,6 +4,7 @@ SHELL := /bin/bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/aupd
 SEEDS ?= 1 2 3
+FILL_SEEDS ?= 1
 
 VERILATOR ?= verilator
 VERILATOR_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -15,9 +16,10 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/aupd/fhd_aupd_tb.f))
 
 run: build
 	@for seed in $(SEEDS); do \
-	  echo "fhd_aupd_tb seed $$seed"; \
+	  fill=; for fill_seed in $(FILL_SEEDS); do [ $$seed = $$fill_seed ] && fill=+fill; done; \
+	  echo "fhd_aupd_tb seed $$seed $$fill"; \
 	  $(BUILD)/obj/fhd_aupd_tb +verilator+rand+reset+2 +verilator+seed+$$seed +ram_seed=$$seed \
-	    2>&1 | tee $(BUILD)/seed$$seed.log; status=$${PIPESTATUS[0]}; \
+	    $$fill 2>&1 | tee $(BUILD)/seed$$seed.log; status=$${PIPESTATUS[0]}; \
 	  if [ $$status -ne 0 ] || ! grep -q ', 0 failed$$' $(BUILD)/seed$$seed.log; then \
 	    echo "fhd_aupd_tb seed $$seed FAILED, see $(BUILD)/seed$$seed.log"; exit 1; fi; \
 	done
@@ -25,6 +27,7 @@ run: build
 build: $(BUILD)/obj/fhd_aupd_tb
 
 $(BUILD)/obj/fhd_aupd_tb: $(SOURCES)
+	mkdir -p $(BUILD)/obj
 	$(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(BUILD)/obj --top-module fhd_aupd_tb $(SOURCES) \
 	  -o fhd_aupd_tb
 

@@ -1,5 +1,6 @@
 rtl/fhd_pkg.sv
 rtl/fhd_h3_pkg.sv
+rtl/fhd_aupd_pkg.sv
 rtl/fhd_slot_if.sv
 rtl/fhd_bank_if.sv
 rtl/fhd_cmd_if.sv
@@ -11,8 +12,10 @@ rtl/fhd_bank.sv
 rtl/fhd_aupd_hash.sv
 rtl/fhd_aupd_stash_scan.sv
 rtl/fhd_aupd_acl_slots.sv
+rtl/fhd_aupd_search.sv
 rtl/fhd_aupd.sv
 rtl/chk/fhd_aupd_chk.sv
+rtl/chk/fhd_aupd_search_chk.sv
 dv/unit/aupd/fhd_aupd_ref_pkg.sv
 dv/unit/aupd/fhd_aupd_tb_if.sv
 dv/unit/aupd/fhd_aupd_test_pkg.sv

@@ -130,14 +130,18 @@ module fhd_aupd_tb;
   logic noise_en;
   logic [HOST_INDEX_W-1:0] noise_addr;
   logic acl_lookup_en;
-  logic [ACL_INDEX_W-1:0] acl_lookup_addr;
+  logic [ACL_WAYS-1:0][ACL_INDEX_W-1:0] acl_lookup_addr;
   logic host_lookup_en;
-  logic [HOST_INDEX_W-1:0] host_lookup_addr;
+  logic [HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_lookup_addr;
 
-  assign acl_lookup_en = tb.peek_acl_en || noise_en;
-  assign acl_lookup_addr = tb.peek_acl_en ? tb.peek_acl_addr : ACL_INDEX_W'(noise_addr % ACL_ROWS);
+  assign acl_lookup_en  = tb.peek_acl_en || noise_en;
   assign host_lookup_en = tb.peek_host_en || noise_en;
-  assign host_lookup_addr = tb.peek_host_en ? tb.peek_host_addr : noise_addr;
+
+  for (genvar w = 0; w < ACL_WAYS; w++) begin : g_lookup_addr
+    assign acl_lookup_addr[w] = tb.peek_acl_en ? tb.peek_acl_addr[w] :
+        ACL_INDEX_W'(noise_addr % ACL_ROWS);
+    assign host_lookup_addr[w] = tb.peek_host_en ? tb.peek_host_addr[w] : noise_addr;
+  end
 
   always @(negedge clk) begin
     noise_en   <= ($urandom_range(2) == 0) && (slot.phase != TABLE_PHASE);
@@ -157,10 +161,14 @@ module fhd_aupd_tb;
         .rst_n(rst_n),
         .slot(slot),
         .lookup_en(acl_lookup_en),
-        .lookup_addr(acl_lookup_addr),
+        .lookup_addr(acl_lookup_addr[b%ACL_WAYS]),
         .rdata(tb.acl_rdata[b]),
         .port(acl_port[b])
     );
+
+    assign tb.acl_write[b] = acl_port[b].req && acl_port[b].we && acl_port[b].ack;
+    assign tb.acl_write_addr[b] = acl_port[b].addr;
+    assign tb.acl_write_data[b] = acl_port[b].wdata;
   end
 
   for (genvar w = 0; w < HOST_WAYS; w++) begin : g_host_bank
@@ -176,10 +184,14 @@ module fhd_aupd_tb;
         .rst_n(rst_n),
         .slot(slot),
         .lookup_en(host_lookup_en),
-        .lookup_addr(host_lookup_addr),
+        .lookup_addr(host_lookup_addr[w]),
         .rdata(tb.host_rdata[w]),
         .port(host_port[w])
     );
+
+    assign tb.host_write[w] = host_port[w].req && host_port[w].we && host_port[w].ack;
+    assign tb.host_write_addr[w] = host_port[w].addr;
+    assign tb.host_write_data[w] = host_port[w].wdata;
   end
 
   fhd_aupd u_dut (

@@ -8,6 +8,27 @@ package fhd_aupd_test_pkg;
   localparam int unsigned RANDOM_ACL_INSERTS = 500;
   localparam int unsigned RANDOM_HOST_INSERTS = 300;
   localparam int unsigned COMMAND_TIMEOUT = SWEEP_ROWS + 2000;
+  localparam int unsigned SEARCH_LIST = 64;
+  localparam int unsigned SEARCH_DEPTH = 32;
+  localparam int unsigned ACL_TABLE_SLOTS = ACL_WAYS * ACL_ROWS * ACL_SLOTS;
+  localparam int unsigned HOST_RATED = 32768;
+  localparam int unsigned FILL_CHECK_PERIOD = 2048;
+
+  // Outcome of the reference path search over the current tables
+  typedef struct {
+    bit          root_free;
+    bit          found;
+    int unsigned min_depth;
+    bit          depths[int unsigned];
+  } search_result_t;
+
+  // A rule or host route whose presence is probed while a command runs
+  typedef struct {
+    acl_rule_t rule;
+    host_key_t key;
+    logic [NEXT_HOP_W-1:0] next_hop;
+    int unsigned bucket[2];
+  } watched_t;
 
   class fhd_aupd_test;
     virtual fhd_aupd_tb_if vif;
@@ -20,12 +41,404 @@ package fhd_aupd_test_pkg;
     host_key_t colliding_hosts[$];
     int unsigned refills;
 
+    // Shadow of the tables, kept from the writes seen on the update ports
+    acl_row_t acl_shadow[ACL_BANKS][ACL_ROWS];
+    host_row_t host_shadow[HOST_WAYS][HOST_ROWS];
+    acl_row_t acl_before[int unsigned];
+    host_row_t host_before[int unsigned];
+    int unsigned table_writes;
+    int unsigned write_banks[$];
+    int unsigned write_rows[$];
+    bit write_host[$];
+
+    // Probes of moving entries and move statistics
+    bit watch_stop;
+    int unsigned probes;
+    int unsigned lost;
+    int unsigned move_inserts;
+    int unsigned moves_total;
+    int unsigned moves_max;
+
     function new(virtual fhd_aupd_tb_if vif);
       this.vif = vif;
       model = new();
       passed = 0;
       failed = 0;
       refills = 0;
+      probes = 0;
+      lost = 0;
+      move_inserts = 0;
+      moves_total = 0;
+      moves_max = 0;
+      clear_shadow();
+    endfunction
+
+    function void clear_shadow();
+      for (int b = 0; b < ACL_BANKS; b++) begin
+        for (int row = 0; row < ACL_ROWS; row++) begin
+          acl_shadow[b][row] = '0;
+        end
+      end
+      for (int w = 0; w < HOST_WAYS; w++) begin
+        for (int row = 0; row < HOST_ROWS; row++) begin
+          host_shadow[w][row] = '0;
+        end
+      end
+      start_record();
+    endfunction
+
+    // Forget the writes of the previous command
+    function void start_record();
+      acl_before.delete();
+      host_before.delete();
+      table_writes = 0;
+      write_banks.delete();
+      write_rows.delete();
+      write_host.delete();
+    endfunction
+
+    // Follow every granted table write, keeping the row as it was before the command
+    task monitor_writes();
+      forever begin
+        @(negedge vif.clk);
+        for (int b = 0; b < ACL_BANKS; b++) begin
+          if (vif.acl_write[b]) begin
+            int unsigned row;
+            row = vif.acl_write_addr[b];
+            if (!acl_before.exists(b * ACL_ROWS + row)) begin
+              acl_before[b*ACL_ROWS+row] = acl_shadow[b][row];
+            end
+            acl_shadow[b][row] = vif.acl_write_data[b];
+            table_writes++;
+            write_banks.push_back(b);
+            write_rows.push_back(row);
+            write_host.push_back(1'b0);
+          end
+        end
+        for (int w = 0; w < HOST_WAYS; w++) begin
+          if (vif.host_write[w]) begin
+            int unsigned row;
+            row = vif.host_write_addr[w];
+            if (!host_before.exists(w * HOST_ROWS + row)) begin
+              host_before[w*HOST_ROWS+row] = host_shadow[w][row];
+            end
+            host_shadow[w][row] = vif.host_write_data[w];
+            table_writes++;
+            write_banks.push_back(w);
+            write_rows.push_back(row);
+            write_host.push_back(1'b1);
+          end
+        end
+      end
+    endtask
+
+    function acl_row_t acl_old_row(input int unsigned bank, input int unsigned row);
+      return acl_before.exists(bank * ACL_ROWS + row) ? acl_before[bank*ACL_ROWS+row] :
+          acl_shadow[bank][row];
+    endfunction
+
+    function host_row_t host_old_row(input int unsigned way, input int unsigned row);
+      return host_before.exists(way * HOST_ROWS + row) ? host_before[way*HOST_ROWS+row] :
+          host_shadow[way][row];
+    endfunction
+
+    // Slot contents of a tuple's way, both halves for IPv6
+    function bit acl_slot_used(input acl_row_t rows[2], input int unsigned slot);
+      return rows[0][slot].valid || rows[1][slot].valid;
+    endfunction
+
+    function acl_rule_t acl_slot_rule(input acl_row_t rows[2], input int unsigned slot,
+                                      input bit wide);
+      return wide ? unpack_v6_rule(rows[1][slot].payload, rows[0][slot].payload) :
+          unpack_v4_rule(rows[0][slot].payload);
+    endfunction
+
+    function void acl_shadow_rows(input int unsigned tuple, input bit wide, input int unsigned way,
+                                  input int unsigned row, output acl_row_t rows[2]);
+      rows[0] = acl_shadow[2*tuple+way][row];
+      rows[1] = wide ? acl_shadow[2*tuple+2+way][row] : '0;
+    endfunction
+
+    function void acl_before_rows(input int unsigned tuple, input bit wide, input int unsigned way,
+                                  input int unsigned row, output acl_row_t rows[2]);
+      rows[0] = acl_old_row(2 * tuple + way, row);
+      rows[1] = wide ? acl_old_row(2 * tuple + 2 + way, row) : '0;
+    endfunction
+
+    // Breadth-first path search as the specification defines it: one list of buckets per way in
+    // the order they are found, each at most 64 long, no bucket listed twice, children of
+    // entries at most 32 moves deep, and a bucket with a free slot ending its branch
+    function void search_paths(
+        input bit host, input int unsigned tuple, input bit wide, input int unsigned root0,
+        input int unsigned root1, output search_result_t result,
+        input int unsigned list_limit = SEARCH_LIST, input int unsigned depth_limit = SEARCH_DEPTH);
+      int unsigned bucket_list[2][$];
+      int unsigned depth_list[2][$];
+      bit listed[2][int unsigned];
+      int unsigned head[2];
+      result.root_free = 1'b0;
+      result.found = 1'b0;
+      result.min_depth = 0;
+      result.depths.delete();
+      bucket_list[0].push_back(root0);
+      bucket_list[1].push_back(root1);
+      depth_list[0].push_back(0);
+      depth_list[1].push_back(0);
+      listed[0][root0] = 1'b1;
+      listed[1][root1] = 1'b1;
+      head = '{0, 0};
+      while (head[0] < bucket_list[0].size() || head[1] < bucket_list[1].size()) begin
+        for (int w = 0; w < 2; w++) begin
+          int unsigned row;
+          int unsigned depth;
+          bit used[2];
+          int unsigned other[2];
+          acl_row_t rows[2];
+          if (head[w] >= bucket_list[w].size()) begin
+            continue;
+          end
+          row   = bucket_list[w][head[w]];
+          depth = depth_list[w][head[w]];
+          head[w]++;
+          if (!host) begin
+            acl_shadow_rows(tuple, wide, w, row, rows);
+          end
+          for (int s = 0; s < 2; s++) begin
+            if (host) begin
+              used[s] = host_shadow[w][row][s].valid;
+              other[s] =
+                  host_bucket({host_shadow[w][row][s].vrf, host_shadow[w][row][s].addr}, 1 - w);
+            end else begin
+              used[s]  = acl_slot_used(rows, s);
+              other[s] = acl_bucket(acl_slot_rule(rows, s, wide).key, 1 - w);
+            end
+          end
+          if (!used[0] || !used[1]) begin
+            result.root_free |= (depth == 0);
+            result.min_depth = (!result.found || depth < result.min_depth) ? depth :
+                result.min_depth;
+            result.found = 1'b1;
+            result.depths[depth] = 1'b1;
+            continue;
+          end
+          if (depth >= depth_limit) begin
+            continue;
+          end
+          for (int s = 0; s < 2; s++) begin
+            if (!listed[1-w].exists(other[s]) && bucket_list[1-w].size() < list_limit) begin
+              listed[1-w][other[s]] = 1'b1;
+              bucket_list[1-w].push_back(other[s]);
+              depth_list[1-w].push_back(depth + 1);
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Probe moving entries through the lookup ports while a command runs. Every row that the
+    // command writes adds the entries it held before the command to the probed list.
+    task watch_moves(input bit host, input int unsigned tuple, input bit wide);
+      watched_t hot[$];
+      bit hot_seen[string];
+      int unsigned seen_writes;
+      int pending;
+      int unsigned next;
+      seen_writes = 0;
+      pending = -1;
+      next = 0;
+      while (!watch_stop || pending >= 0) begin
+        @(negedge vif.clk);
+        if (pending >= 0) begin
+          check_probe(host, tuple, wide, hot[pending]);
+          pending = -1;
+        end
+        while (seen_writes < write_rows.size()) begin
+          int unsigned bank;
+          int unsigned row;
+          int unsigned way;
+          bank = write_banks[seen_writes];
+          row  = write_rows[seen_writes];
+          seen_writes++;
+          way = bank % 2;
+          if (write_host[seen_writes-1] != host || (!host && bank / 2 != tuple)) begin
+            continue;
+          end
+          for (int s = 0; s < 2; s++) begin
+            watched_t entry;
+            string name;
+            if (host) begin
+              host_slot_t old;
+              old = host_old_row(way, row) [s];
+              if (!old.valid) begin
+                continue;
+              end
+              entry.key = {old.vrf, old.addr};
+              entry.next_hop = old.next_hop;
+              entry.bucket[0] = host_bucket(entry.key, 0);
+              entry.bucket[1] = host_bucket(entry.key, 1);
+              name = $sformatf("%h", entry.key);
+            end else begin
+              acl_row_t rows[2];
+              acl_before_rows(tuple, wide, way, row, rows);
+              if (!acl_slot_used(rows, s)) begin
+                continue;
+              end
+              entry.rule = acl_slot_rule(rows, s, wide);
+              entry.bucket[0] = acl_bucket(entry.rule.key, 0);
+              entry.bucket[1] = acl_bucket(entry.rule.key, 1);
+              name = $sformatf("%h", entry.rule);
+            end
+            if (!hot_seen.exists(name)) begin
+              hot_seen[name] = 1'b1;
+              hot.push_back(entry);
+            end
+          end
+        end
+        vif.peek_acl_en  = 1'b0;
+        vif.peek_host_en = 1'b0;
+        if (!watch_stop && hot.size() > 0 && vif.phase != TABLE_PHASE) begin
+          pending = next % hot.size();
+          next++;
+          for (int w = 0; w < 2; w++) begin
+            vif.peek_acl_addr[w]  = ACL_INDEX_W'(hot[pending].bucket[w]);
+            vif.peek_host_addr[w] = HOST_INDEX_W'(hot[pending].bucket[w]);
+          end
+          if (host) begin
+            vif.peek_host_en = 1'b1;
+          end else begin
+            vif.peek_acl_en = 1'b1;
+          end
+        end
+      end
+      vif.peek_acl_en  = 1'b0;
+      vif.peek_host_en = 1'b0;
+    endtask
+
+    // Look for one probed entry in both of its rows, and in the stash for a rule
+    function void check_probe(input bit host, input int unsigned tuple, input bit wide,
+                              input watched_t entry);
+      bit present;
+      present = 1'b0;
+      for (int w = 0; w < 2; w++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (host) begin
+            host_slot_t slot;
+            slot = vif.host_rdata[w][s];
+            present |= slot.valid && ({slot.vrf, slot.addr} == entry.key) &&
+                (slot.next_hop == entry.next_hop);
+          end else begin
+            acl_row_t rows[2];
+            rows[0] = vif.acl_rdata[2*tuple+w];
+            rows[1] = wide ? vif.acl_rdata[2*tuple+2+w] : '0;
+            present |= rows[0][s].valid && (!wide || rows[1][s].valid) && (acl_slot_rule(
+                rows, s, wide
+            ) == entry.rule);
+          end
+        end
+      end
+      if (!host) begin
+        for (int i = 0; i < STASH_ENTRIES; i++) begin
+          present |= vif.stash[i].valid && (vif.stash[i].tuple == TUPLE_W'(tuple)) &&
+              (vif.stash[i].rule == entry.rule);
+        end
+      end
+      probes++;
+      if (!present) begin
+        lost++;
+        check(1'b0, host ? $sformatf("host route %h missing from both rows during a move", entry.key
+              ) : $sformatf("rule %0d missing from both rows during a move", entry.rule.rule_id));
+      end
+    endfunction
+
+    // Compare the slots a command rewrote, before and after: one more entry than before, each
+    // in its own bucket, and one slot per move plus the new entry's slot changed
+    function void check_moves(input bit host, input int unsigned tuple, input bit wide,
+                              input int unsigned moves, input string what);
+      int before_count[string];
+      int unsigned arrivals;
+      int unsigned changed;
+      int unsigned errors;
+      changed = 0;
+      errors  = 0;
+      if (host) begin
+        foreach (host_before[index]) begin
+          int unsigned way;
+          int unsigned row;
+          way = index / HOST_ROWS;
+          row = index % HOST_ROWS;
+          for (int s = 0; s < 2; s++) begin
+            host_slot_t old;
+            host_slot_t now;
+            old = host_before[index][s];
+            now = host_shadow[way][row][s];
+            if (old == now) begin
+              continue;
+            end
+            changed++;
+            if (old.valid) begin
+              before_count[$sformatf("%h", old)]++;
+            end
+            if (!now.valid || host_bucket({now.vrf, now.addr}, way) != row) begin
+              errors++;
+            end else begin
+              before_count[$sformatf("%h", now)]--;
+            end
+          end
+        end
+      end else begin
+        foreach (acl_before[index]) begin
+          int unsigned bank;
+          int unsigned row;
+          int unsigned way;
+          acl_row_t old_rows[2];
+          acl_row_t new_rows[2];
+          bank = index / ACL_ROWS;
+          row  = index % ACL_ROWS;
+          way  = bank % 2;
+          if (bank != 2 * tuple + way) begin
+            continue;
+          end
+          acl_before_rows(tuple, wide, way, row, old_rows);
+          acl_shadow_rows(tuple, wide, way, row, new_rows);
+          for (int s = 0; s < 2; s++) begin
+            acl_rule_t now;
+            if (old_rows[0][s] == new_rows[0][s] && old_rows[1][s] == new_rows[1][s]) begin
+              continue;
+            end
+            changed++;
+            if (acl_slot_used(old_rows, s)) begin
+              before_count[$sformatf("%h", acl_slot_rule(old_rows, s, wide))]++;
+            end
+            now = acl_slot_rule(new_rows, s, wide);
+            if (!new_rows[0][s].valid || (wide && !new_rows[1][s].valid) || acl_bucket(
+                    now.key, way
+                ) != row) begin
+              errors++;
+            end else begin
+              before_count[$sformatf("%h", now)]--;
+            end
+          end
+        end
+      end
+      // Every entry that left a slot arrived in another, and exactly one entry is new
+      arrivals = 0;
+      foreach (before_count[name]) begin
+        if (before_count[name] == -1) begin
+          arrivals++;
+        end else if (before_count[name] != 0) begin
+          errors++;
+        end
+      end
+      errors += (arrivals == 1) ? 0 : 1;
+      check(errors == 0 && changed == moves + 1, $sformatf(
+            "%s: %0d moves rewrote %0d slots, %0d misplaced or lost", what, moves, changed, errors
+            ));
+    endfunction
+
+    function void count_moves(input int unsigned moves);
+      move_inserts += (moves > 0) ? 1 : 0;
+      moves_total += moves;
+      moves_max = (moves > moves_max) ? moves : moves_max;
     endfunction
 
     // Scoring
@@ -92,7 +505,7 @@ package fhd_aupd_test_pkg;
         end
         if (row < ACL_ROWS && vif.phase != TABLE_PHASE) begin
           vif.peek_acl_en = 1'b1;
-          vif.peek_acl_addr = ACL_INDEX_W'(row);
+          vif.peek_acl_addr = {2{ACL_INDEX_W'(row)}};
           pending = row;
           row++;
         end else begin
@@ -108,7 +521,7 @@ package fhd_aupd_test_pkg;
         @(negedge vif.clk);
       end
       vif.peek_host_en   = 1'b1;
-      vif.peek_host_addr = HOST_INDEX_W'(row);
+      vif.peek_host_addr = {2{HOST_INDEX_W'(row)}};
       @(negedge vif.clk);
       vif.peek_host_en = 1'b0;
       for (int w = 0; w < HOST_WAYS; w++) begin
@@ -124,6 +537,14 @@ package fhd_aupd_test_pkg;
       errors = 0;
       seen   = 0;
       read_acl_image();
+      for (int b = 0; b < ACL_BANKS; b++) begin
+        for (int row = 0; row < ACL_ROWS; row++) begin
+          if (acl_image[b][row] != acl_shadow[b][row]) begin
+            errors++;
+            $display("  bank %0d row %0d differs from the writes seen", b, row);
+          end
+        end
+      end
       foreach (model.rules[entry]) begin
         model.rules[entry] = 0;
       end
@@ -200,29 +621,21 @@ package fhd_aupd_test_pkg;
 
     // Predict an ACL insert from the current table image
     function status_e predict_insert(input int unsigned tuple, input family_e family,
-                                     input acl_rule_t rule, output bit to_stash);
-      int unsigned free_slots;
+                                     input acl_rule_t rule, output bit to_stash,
+                                     output search_result_t search);
       int unsigned stash_free;
-      bit wide;
       to_stash = 1'b0;
+      search.found = 1'b0;
+      search.root_free = 1'b0;
       if (model.rule_refused(tuple, family)) begin
         return ST_BAD_TUPLE;
       end
       if (model.has_rule(tuple, rule)) begin
         return ST_EXISTS;
       end
-      wide = (family == FAMILY_V6);
-      free_slots = 0;
-      for (int w = 0; w < ACL_WAYS; w++) begin
-        int unsigned row;
-        row = acl_bucket(rule.key, w);
-        for (int s = 0; s < ACL_SLOTS; s++) begin
-          if (!acl_image[2*tuple+w][row][s].valid && !(wide && acl_image[2*tuple+2+w][row][s].valid)) begin
-            free_slots++;
-          end
-        end
-      end
-      if (free_slots > 0) begin
+      search_paths(1'b0, tuple, family == FAMILY_V6, acl_bucket(rule.key, 0), acl_bucket(rule.key, 1
+                   ), search);
+      if (search.found) begin
         return ST_OK;
       end
       stash_free = 0;
@@ -333,9 +746,24 @@ package fhd_aupd_test_pkg;
       bit to_stash;
       logic [DETAIL_W-1:0] detail;
       acl_rule_t stored;
-      stored   = model.masked(tuple, family, rule);
-      expected = predict_insert(tuple, family, stored, to_stash);
-      send(rule_command(OP_ACL_INSERT, tuple, family, rule), status, detail);
+      search_result_t search;
+      stash_entry_t [STASH_ENTRIES-1:0] stash_before;
+      int unsigned moves;
+      bit wide;
+      stored = model.masked(tuple, family, rule);
+      expected = predict_insert(tuple, family, stored, to_stash, search);
+      wide = (family == FAMILY_V6);
+      stash_before = vif.stash;
+      start_record();
+      watch_stop = 1'b0;
+      fork
+        begin
+          send(rule_command(OP_ACL_INSERT, tuple, family, rule), status, detail);
+          watch_stop = 1'b1;
+        end
+        watch_moves(1'b0, tuple, wide);
+      join
+      moves = detail[DETAIL_MOVES_LSB+:DETAIL_MOVES_W];
       check(status == expected, $sformatf(
             "ACL insert rule %0d tuple %0d: got %s, expected %s",
             rule.rule_id,
@@ -345,6 +773,28 @@ package fhd_aupd_test_pkg;
             ));
       check(detail[DETAIL_STASH] == to_stash, $sformatf(
             "ACL insert rule %0d: stash detail %0b", rule.rule_id, detail[DETAIL_STASH]));
+      if (status == ST_OK && !to_stash) begin
+        check(search.root_free ? (moves == 0) : search.depths.exists(moves), $sformatf(
+              "ACL insert rule %0d: %0d moves, shortest path %0d",
+              rule.rule_id,
+              moves,
+              search.min_depth
+              ));
+        check_moves(1'b0, tuple, wide, moves, $sformatf("ACL insert rule %0d", rule.rule_id));
+        count_moves(moves);
+      end else begin
+        check(moves == 0 && table_writes == 0, $sformatf(
+              "ACL insert rule %0d %s: %0d moves, %0d table writes",
+              rule.rule_id,
+              status.name(),
+              moves,
+              table_writes
+              ));
+      end
+      if (status != ST_OK) begin
+        check(vif.stash == stash_before, $sformatf(
+              "ACL insert rule %0d %s leaves the stash unchanged", rule.rule_id, status.name()));
+      end
       if (status == ST_OK) begin
         model.add_rule(tuple, stored);
       end
@@ -464,6 +914,8 @@ package fhd_aupd_test_pkg;
       bit wrong_next_hop;
       status_e expected;
       logic [DETAIL_W-1:0] detail;
+      search_result_t search;
+      int unsigned moves;
       free_slots = 0;
       for (int w = 0; w < HOST_WAYS; w++) begin
         bucket[w] = host_bucket(key, w);
@@ -476,8 +928,14 @@ package fhd_aupd_test_pkg;
       // Predict the status and the number of slots that change
       present = model.hosts.exists(key);
       expected_changes = 0;
+      search.found = 1'b0;
+      search.root_free = 1'b0;
       if (opcode == OP_HOST_INSERT) begin
-        expected = present ? ST_EXISTS : ((free_slots > 0) ? ST_OK : ST_TABLE_FULL);
+        if (!present) begin
+          search_paths(1'b1, 0, 1'b0, bucket[0], bucket[1], search);
+          check(search.root_free == (free_slots > 0), "host shadow agrees with the read-back");
+        end
+        expected = present ? ST_EXISTS : (search.found ? ST_OK : ST_TABLE_FULL);
         expected_changes = (expected == ST_OK) ? 1 : 0;
       end else begin
         expected = present ? ST_OK : ST_NOT_FOUND;
@@ -486,9 +944,30 @@ package fhd_aupd_test_pkg;
         end
       end
 
-      send(host_command(opcode, key, next_hop), status, detail);
+      start_record();
+      watch_stop = 1'b0;
+      fork
+        begin
+          send(host_command(opcode, key, next_hop), status, detail);
+          watch_stop = 1'b1;
+        end
+        watch_moves(1'b1, 0, 1'b0);
+      join
+      moves = detail[DETAIL_MOVES_LSB+:DETAIL_MOVES_W];
       check(status == expected, $sformatf(
             "%s: got %s, expected %s", opcode.name(), status.name(), expected.name()));
+      if (opcode == OP_HOST_INSERT && status == ST_OK) begin
+        check(search.root_free ? (moves == 0) : search.depths.exists(moves), $sformatf(
+              "host insert: %0d moves, shortest path %0d", moves, search.min_depth));
+        check_moves(1'b1, 0, 1'b0, moves, "host insert");
+        count_moves(moves);
+      end else begin
+        check(moves == 0, $sformatf("%s %s reports %0d moves", opcode.name(), status.name(), moves
+              ));
+      end
+      if (status != ST_OK) begin
+        check(table_writes == 0, $sformatf("%s %s writes no table", opcode.name(), status.name()));
+      end
       if (status == ST_OK) begin
         if (opcode == OP_HOST_DELETE) begin
           model.hosts.delete(key);
@@ -557,6 +1036,7 @@ package fhd_aupd_test_pkg;
       repeat (cycles) @(negedge vif.clk);
       vif.rst_n = 1'b1;
       model.clear();
+      clear_shadow();
     endtask
 
     task wait_sweep();
@@ -973,6 +1453,136 @@ package fhd_aupd_test_pkg;
       check_host_table("after reset");
     endtask
 
+    // Fill IPv4 or IPv6 tuples evenly with unique rule IDs until the first stash spill, then on
+    // until the stash is full and an insert is refused
+    task test_acl_fill(input bit v6, input int unsigned tuple_limit);
+      int unsigned tuple_list[$];
+      int unsigned places;
+      int unsigned inserts;
+      int unsigned spill_rules;
+      int unsigned occupancy_target;
+      family_e family;
+      status_e status;
+      bit spilled;
+      $display("[%0d] %s fill until the first stash spill", vif.cycle, v6 ? "IPv6" : "IPv4");
+      apply_reset(3);
+      wait_sweep();
+      family = v6 ? FAMILY_V6 : FAMILY_V4;
+      for (int t = 0; t < ACL_TUPLES && tuple_list.size() < tuple_limit; t += v6 ? 2 : 1) begin
+        acl_key_t mask;
+        tuple_list.push_back(t);
+        if (v6) begin
+          mask = prefix_mask(48 + 8 * t, 64 + 8 * t, 1'b0) | field_mask(1'b1, 1'b1, 1'b1, 1'b0);
+        end else begin
+          mask = prefix_mask(8 + 3 * t, 32 - t, 1'b1) | field_mask(1'b1, 1'b1, 1'b1, 1'(t % 2));
+        end
+        write_mask(t, 1'b1, family, mask, $sformatf("fill mask on tuple %0d", t));
+      end
+      places = tuple_list.size() * ACL_TABLE_SLOTS;
+      occupancy_target = (places * 85 + 99) / 100;
+      move_inserts = 0;
+      moves_total = 0;
+      moves_max = 0;
+      probes = 0;
+      inserts = 0;
+      spill_rules = 0;
+      spilled = 1'b0;
+      status = ST_OK;
+
+      // Insert round robin over the tuples, one unique identity and rule ID each
+      while (status != ST_TABLE_FULL && !(spilled && inserts >= spill_rules + 4000)) begin
+        int unsigned tuple;
+        acl_rule_t   rule;
+        tuple = tuple_list[inserts%tuple_list.size()];
+        do begin
+          rule = random_rule();
+        end while (model.has_rule(
+            tuple, model.masked(tuple, family, rule)
+        ));
+        rule.rule_id = RULE_ID_W'(inserts);
+        insert_rule(tuple, family, rule, status);
+        inserts++;
+        if (!spilled && stash_count() > 0) begin
+          search_result_t unbounded;
+          acl_rule_t stored;
+          stored = model.masked(tuple, family, rule);
+          search_paths(1'b0, tuple, v6, acl_bucket(stored.key, 0), acl_bucket(stored.key, 1),
+                       unbounded, ACL_ROWS, ACL_ROWS);
+          $display("  an unbounded search %s", unbounded.found ? $sformatf
+                   ("finds a path of %0d moves", unbounded.min_depth) : "finds no path either");
+          spilled = 1'b1;
+          spill_rules = model.total_rules() - 1;
+          $display("[%0d] first stash spill at rule %0d: %0d of %0d places in use, %0.2f%%",
+                   vif.cycle, inserts, spill_rules, places, 100.0 * spill_rules / places);
+          $display("  moves so far: %0d inserts moved entries, %0d moves, longest path %0d",
+                   move_inserts, moves_total, moves_max);
+        end
+        if (inserts % FILL_CHECK_PERIOD == 0) begin
+          $display("[%0d] %0d inserts, %0d rules, stash %0d, %0d moves, %0d probes", vif.cycle,
+                   inserts, model.total_rules(), vif.stash_used, moves_total, probes);
+          check_acl_tables($sformatf("fill at %0d inserts", inserts));
+        end
+      end
+      // The target applies to the whole ACL, every tuple filled alike
+      check(
+          spilled && (tuple_list.size() * (v6 ? 2 : 1) < ACL_TUPLES ||
+                      spill_rules >= occupancy_target),
+          $sformatf(
+          "%s occupancy at the first spill: %0d rules, target %0d",
+          v6 ? "IPv6" : "IPv4",
+          spill_rules,
+          occupancy_target
+          ));
+      check(status == ST_TABLE_FULL, "fill ends in TABLE_FULL with the stash full");
+      $display("[%0d] %0d inserts: %0d rules in the tables, stash %0d, longest path %0d",
+               vif.cycle, inserts, model.total_rules() - stash_count(), stash_count(), moves_max);
+      $display("  %0d probes of moving rules, %0d missing", probes, lost);
+      check_acl_tables($sformatf("%s fill", v6 ? "IPv6" : "IPv4"));
+    endtask
+
+    // Fill the host table to its rated size, where every refusal is a failure
+    task test_host_fill();
+      int unsigned refusals;
+      int unsigned attempts;
+      status_e status;
+      $display("[%0d] host fill to %0d routes", vif.cycle, HOST_RATED);
+      apply_reset(3);
+      wait_sweep();
+      refusals = 0;
+      attempts = 0;
+      move_inserts = 0;
+      moves_total = 0;
+      moves_max = 0;
+      probes = 0;
+      while (model.hosts.num() < HOST_RATED && refusals < 16) begin
+        host_key_t key;
+        do begin
+          key = {VRF_W'($urandom), random_address()};
+        end while (model.hosts.exists(
+            key
+        ));
+        host_update(OP_HOST_INSERT, key, NEXT_HOP_W'($urandom), status);
+        attempts++;
+        if (status == ST_TABLE_FULL) begin
+          refusals++;
+          $display("  TABLE_FULL at %0d routes", model.hosts.num());
+        end
+        if (attempts % 4096 == 0) begin
+          $display("[%0d] %0d routes, %0d refusals, %0d moves, longest path %0d, %0d probes",
+                   vif.cycle, model.hosts.num(), refusals, moves_total, moves_max, probes);
+        end
+      end
+      $display("[%0d] %0d routes stored in %0d inserts, %0.2f%% of %0d slots, %0d TABLE_FULL",
+               vif.cycle, model.hosts.num(), attempts,
+               100.0 * model.hosts.num() / (HOST_WAYS * HOST_ROWS * HOST_SLOTS),
+               HOST_WAYS * HOST_ROWS * HOST_SLOTS, refusals);
+      $display("  %0d inserts moved routes, %0d moves, longest path %0d", move_inserts,
+               moves_total, moves_max);
+      check(refusals == 0, $sformatf(
+            "host fill to %0d routes meets %0d TABLE_FULL", HOST_RATED, refusals));
+      check_host_table("host fill");
+    endtask
+
     // Run every test from reset
     task run();
       vif.cmd_valid = 1'b0;
@@ -981,6 +1591,9 @@ package fhd_aupd_test_pkg;
       vif.peek_acl_addr = '0;
       vif.peek_host_en = 1'b0;
       vif.peek_host_addr = '0;
+      fork
+        monitor_writes();
+      join_none
       apply_reset(4);
       wait_sweep();
       $display("[%0d] sweep done", vif.cycle);
@@ -998,6 +1611,18 @@ package fhd_aupd_test_pkg;
       test_one_way_refill();
       test_host_updates();
       test_reset();
+      $display("  %0d inserts moved entries, %0d moves, longest path %0d, %0d probes",
+               move_inserts, moves_total, moves_max, probes);
+
+      // Run the fills, about 40 seconds of simulation, only when asked
+      if ($test$plusargs("fill")) begin
+        test_acl_fill(1'b0, ACL_TUPLES);
+        test_acl_fill(1'b1, ACL_TUPLES / 2);
+        test_host_fill();
+      end else begin
+        test_acl_fill(1'b0, 1);
+        $display("[%0d] full fills skipped, run with +fill", vif.cycle);
+      end
 
       $display("%0d passed, %0d failed", passed, failed);
     endtask

@@ -1,0 +1,29 @@
+// ACL and host update engine definitions
+
+package fhd_aupd_pkg;
+  import fhd_pkg::*;
+
+  // Cuckoo path search
+  localparam int unsigned SEARCH_WAYS = 2;
+  localparam int unsigned SEARCH_SLOTS = 2;
+  localparam int unsigned MAX_READS = 128;
+  localparam int unsigned MAX_MOVES = 32;
+  localparam int unsigned WAY_NODES = MAX_READS / SEARCH_WAYS;
+  localparam int unsigned SEARCH_NODE_W = $clog2(WAY_NODES);
+  localparam int unsigned NODE_COUNT_W = SEARCH_NODE_W + 1;
+  localparam int unsigned MOVES_W = DETAIL_MOVES_W;
+  localparam int unsigned READS_W = $clog2(MAX_READS + 1);
+  localparam int unsigned HASH_LATENCY = 2;
+
+  // Bucket indices are held at the host table width, which is the wider one
+  localparam int unsigned BUCKET_W = HOST_INDEX_W;
+
+  // A visited bucket and the slot of its parent whose entry would move into it
+  typedef struct packed {
+    logic [BUCKET_W-1:0]      bucket;
+    logic [SEARCH_NODE_W-1:0] parent;
+    logic                     parent_slot;
+    logic [MOVES_W-1:0]       depth;
+  } search_node_t;
+
+endpackage
