@@ -1,6 +1,7 @@
 rtl/fhd_pkg.sv
 rtl/fhd_h3_pkg.sv
 rtl/fhd_alloc_pkg.sv
+rtl/fhd_rupd_pkg.sv
 rtl/fhd_acl_pkg.sv
 rtl/fhd_aupd_pkg.sv
 rtl/fhd_slot_if.sv
@@ -36,6 +37,9 @@ rtl/fhd_ctl_cplq.sv
 rtl/fhd_ctl_regs.sv
 rtl/fhd_ctl.sv
 rtl/fhd_rupd_port_mux.sv
+rtl/fhd_rupd_ports.sv
+rtl/fhd_rupd_walk.sv
+rtl/fhd_rupd_copy.sv
 rtl/fhd_rupd.sv
 rtl/fhd_alloc_defer.sv
 rtl/fhd_alloc.sv

@@ -27,70 +27,111 @@ module fhd_alloc
   state_e                                       state;
   logic   [       POOL_W-1:0]                   op_pool;
   logic   [      CLASS_W-1:0]                   op_class;
+  logic                                         op_reserve;
   logic   [      CLASS_W-1:0]                   take_class;
   logic                                         granted;
+  logic                                         from_reserve;
   logic   [ BLOCK_ADDR_W-1:0]                   grant_base;
   logic   [ BLOCK_ADDR_W-1:0]                   tail_addr;
   logic   [BLOCK_WORDS_W-1:0]                   tail_words;
   logic   [ BLOCK_ADDR_W-1:0]                   push_addr;
   logic   [      CLASS_W-1:0]                   push_class;
   logic                                         push_counts;
-  logic                                         push_release;
   state_e                                       push_return;
 
   logic   [        POOLS-1:0][BLOCK_ADDR_W-1:0] bump;
   logic   [        POOLS-1:0][ POOL_FREE_W-1:0] free_words;
-  logic   [        POOLS-1:0][     LIMIT_W-1:0] pool_limit;
+  logic   [        POOLS-1:0][     LIMIT_W-1:0] bump_limit;
   logic   [        POOLS-1:0][SIZE_CLASSES-1:0] head_valid;
-  logic   [ BLOCK_ADDR_W-1:0]                   head_addr     [       POOLS] [SIZE_CLASSES];
+  logic   [ BLOCK_ADDR_W-1:0]                   head_addr      [       POOLS] [SIZE_CLASSES];
+  logic   [        POOLS-1:0][SIZE_CLASSES-1:0] reserve_valid;
+  logic   [ BLOCK_ADDR_W-1:0]                   reserve_addr   [       POOLS] [SIZE_CLASSES];
 
   logic                                         head_we;
   logic   [      CLASS_W-1:0]                   head_we_class;
   link_t                                        head_we_link;
+  logic                                         reserve_take;
+  logic                                         reserve_refill;
 
   logic   [ SIZE_CLASSES-1:0]                   pool_valid;
-  logic   [ BLOCK_ADDR_W-1:0]                   pool_heads    [SIZE_CLASSES];
+  logic   [ BLOCK_ADDR_W-1:0]                   pool_heads     [SIZE_CLASSES];
   logic   [ SIZE_CLASSES-1:0]                   larger_mask;
   logic   [      CLASS_W-1:0]                   larger_class;
   logic   [BLOCK_WORDS_W-1:0]                   op_size;
   logic   [      LIMIT_W-1:0]                   bump_next;
   logic                                         exact_hit;
   logic                                         bump_fits;
+  logic                                         reserve_hit;
   logic   [ BLOCK_ADDR_W-1:0]                   take_head;
 
-  block_t                                       defer_block;
+  defer_t                                       defer_entry;
   logic                                         defer_push;
   logic                                         defer_pop;
-  block_t                                       defer_head;
+  defer_t                                       defer_head;
+  block_t                                       release_block;
+  logic   [BLOCK_WORDS_W-1:0]                   release_size;
+  logic   [BLOCK_WORDS_W-1:0]                   refill_size;
   logic                                         defer_due;
   logic                                         defer_full;
+  logic                                         pool_pending;
+  logic                                         class_pending;
 
-  // Pool sizes
+  // Bump regions end where the pool's reserve begins
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_limit
-    assign pool_limit[pool] = LIMIT_W'(POOL_ROWS[pool]);
+    assign bump_limit[pool] = LIMIT_W'(POOL_ROWS[pool] - reserve_words(pool));
   end
 
   // Free-list heads, kept only for the classes a pool uses
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
     for (genvar size_class = 0; size_class < SIZE_CLASSES; size_class++) begin : g_class
       if (size_class < pool_classes(pool)) begin : g_used
+        logic selected;
+
+        assign selected = op_pool == POOL_W'(unsigned'(pool));
+
         always_ff @(posedge clk) begin
           if (!rst_n) begin
             head_valid[pool][size_class] <= 1'b0;
-          end else if (head_we && op_pool == POOL_W'(unsigned'(pool))
-                       && head_we_class == CLASS_W'(unsigned'(size_class))) begin
+          end else if (head_we && selected && head_we_class == CLASS_W'(unsigned'(size_class))) begin
             head_valid[pool][size_class] <= head_we_link.valid;
           end
         end
 
         always_ff @(posedge clk) begin
-          if (head_we && op_pool == POOL_W'(unsigned'(pool)) && head_we_class == CLASS_W'(unsigned'(size_class))) begin
+          if (head_we && selected && head_we_class == CLASS_W'(unsigned'(size_class))) begin
             head_addr[pool][size_class] <= head_we_link.next;
           end
         end
       end else begin : g_unused
         assign head_valid[pool][size_class] = 1'b0;
         assign head_addr[pool][size_class]  = '0;
+      end
+
+      // Carve the reserve at reset from the top of the pool
+      if (size_class < reserve_classes(pool)) begin : g_reserve
+        logic selected;
+
+        assign selected = op_pool == POOL_W'(unsigned'(pool));
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            reserve_valid[pool][size_class] <= 1'b1;
+            reserve_addr[pool][size_class] <= BLOCK_ADDR_W'(POOL_ROWS[pool] - reserve_words(
+                pool
+            ) + reserve_offset(
+                size_class
+            ));
+          end else if (reserve_take && selected && op_class == CLASS_W'(unsigned'(size_class))) begin
+            reserve_valid[pool][size_class] <= 1'b0;
+          end else if (reserve_refill && release_block.pool == POOL_W'(unsigned'(pool))
+                       && defer_head.refill_class == CLASS_W'(unsigned'(size_class))) begin
+            reserve_valid[pool][size_class] <= 1'b1;
+            reserve_addr[pool][size_class]  <= release_block.base;
+          end
+        end
+      end else begin : g_no_reserve
+        assign reserve_valid[pool][size_class] = 1'b0;
+        assign reserve_addr[pool][size_class]  = '0;
       end
     end
   end
@@ -103,12 +144,13 @@ module fhd_alloc
     end
   end
 
-  // Choose between exact class, bump region and a larger class
+  // Choose between exact class, bump region, a larger class and the reserve
   always_comb begin
     op_size = class_size(op_class);
     exact_hit = pool_valid[op_class];
     bump_next = LIMIT_W'(bump[op_pool]) + LIMIT_W'(op_size);
-    bump_fits = bump_next <= pool_limit[op_pool];
+    bump_fits = bump_next <= bump_limit[op_pool];
+    reserve_hit = op_reserve && reserve_valid[op_pool][op_class];
     larger_mask = '0;
     for (int unsigned size_class = 0; size_class < SIZE_CLASSES; size_class++) begin
       larger_mask[size_class] = pool_valid[size_class] && (CLASS_W'(size_class) > op_class);
@@ -149,25 +191,39 @@ module fhd_alloc
   // Accept deferred blocks whenever idle and no release is due
   assign defer_push = (state == S_IDLE) && !defer_due && link.req
       && (link.op == BLOCK_DEFER) && !defer_full;
-  assign defer_pop = (state == S_PUSH) && link.mem_ack && push_release;
+  assign defer_pop = (state == S_IDLE) && defer_due;
+
+  assign release_block = defer_head.block;
+  assign release_size = class_size(release_block.size_class);
+  assign refill_size = class_size(defer_head.refill_class);
+  assign reserve_refill = defer_pop && defer_head.refill;
+  assign reserve_take = (state == S_DECIDE) && !exact_hit && !class_pending && !bump_fits
+      && !(|larger_mask) && reserve_hit;
 
   assign link.ack = (state == S_RESPOND) || defer_push;
   assign link.granted = granted;
+  assign link.from_reserve = from_reserve;
   assign link.grant_base = grant_base;
 
-  assign defer_block.pool = link.pool;
-  assign defer_block.base = link.base;
-  assign defer_block.size_class = link.size_class;
+  assign defer_entry = '{
+          block: '{pool: link.pool, base: link.base, size_class: link.size_class},
+          refill: link.refill,
+          refill_class: link.refill_class
+      };
 
   fhd_alloc_defer u_defer (
       .clk(clk),
       .rst_n(rst_n),
       .push(defer_push),
-      .push_block(defer_block),
+      .push_entry(defer_entry),
       .pop(defer_pop),
       .head(defer_head),
       .due(defer_due),
-      .full(defer_full)
+      .full(defer_full),
+      .query_pool(op_pool),
+      .query_class(op_class),
+      .pool_pending(pool_pending),
+      .class_pending(class_pending)
   );
 
   always_ff @(posedge clk) begin
@@ -175,50 +231,66 @@ module fhd_alloc
       state <= S_IDLE;
       op_pool <= '0;
       op_class <= '0;
+      op_reserve <= 1'b0;
       take_class <= '0;
       granted <= 1'b0;
+      from_reserve <= 1'b0;
       tail_words <= '0;
       push_class <= '0;
       push_counts <= 1'b0;
-      push_release <= 1'b0;
       push_return <= S_IDLE;
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         bump[pool] <= '0;
-        free_words[pool] <= POOL_FREE_W'(POOL_ROWS[pool]);
+        free_words[pool] <= POOL_FREE_W'(POOL_ROWS[pool] - reserve_words(pool));
       end
     end else begin
       case (state)
         S_IDLE: begin
           if (defer_due) begin
-            op_pool <= defer_head.pool;
-            push_addr <= defer_head.base;
-            push_class <= defer_head.size_class;
-            push_counts <= 1'b1;
-            push_release <= 1'b1;
-            push_return <= S_IDLE;
-            state <= S_PUSH;
+            // Refill a reserve class from its delete's old block, and free the rest
+            op_pool <= release_block.pool;
+            if (defer_head.refill) begin
+              free_words[release_block.pool] <= free_words[release_block.pool]
+                  + POOL_FREE_W'(release_size - refill_size);
+              tail_addr <= release_block.base + BLOCK_ADDR_W'(refill_size);
+              tail_words <= release_size - refill_size;
+              state <= S_SPLIT;
+            end else begin
+              push_addr <= release_block.base;
+              push_class <= release_block.size_class;
+              push_counts <= 1'b1;
+              push_return <= S_IDLE;
+              state <= S_PUSH;
+            end
           end else if (link.req && link.op == BLOCK_FREE) begin
             op_pool <= link.pool;
             push_addr <= link.base;
             push_class <= link.size_class;
             push_counts <= 1'b1;
-            push_release <= 1'b0;
             push_return <= S_RESPOND;
             granted <= 1'b0;
+            from_reserve <= 1'b0;
             tail_words <= '0;
             state <= S_PUSH;
           end else if (link.req && link.op == BLOCK_TAKE) begin
             op_pool <= link.pool;
             op_class <= link.size_class;
+            op_reserve <= link.use_reserve;
             state <= S_DECIDE;
           end
         end
 
+        // A block of the exact class that waits for release is preferred over fresh bump words.
+        // Without this an insert-delete flap of one route takes new words from the bump region
+        // on every command, because its old block is still deferred when the next one allocates.
         S_DECIDE: begin
-          tail_words <= '0;
+          tail_words   <= '0;
+          from_reserve <= 1'b0;
           if (exact_hit) begin
             take_class <= op_class;
             state <= S_POP_READ;
+          end else if (class_pending) begin
+            state <= S_IDLE;
           end else if (bump_fits) begin
             granted <= 1'b1;
             grant_base <= bump[op_pool];
@@ -228,6 +300,14 @@ module fhd_alloc
           end else if (|larger_mask) begin
             take_class <= larger_class;
             state <= S_POP_READ;
+          end else if (reserve_hit) begin
+            granted <= 1'b1;
+            from_reserve <= 1'b1;
+            grant_base <= reserve_addr[op_pool][op_class];
+            state <= S_RESPOND;
+          end else if (pool_pending) begin
+            // Retry once the pool's waiting blocks have been released
+            state <= S_IDLE;
           end else begin
             granted <= 1'b0;
             state   <= S_RESPOND;
@@ -266,7 +346,6 @@ module fhd_alloc
             tail_addr <= tail_addr + BLOCK_ADDR_W'(class_size(class_within(tail_words)));
             tail_words <= tail_words - class_size(class_within(tail_words));
             push_counts <= 1'b0;
-            push_release <= 1'b0;
             push_return <= S_SPLIT;
             state <= S_PUSH;
           end

@@ -4,28 +4,32 @@ module fhd_alloc_defer
   import fhd_pkg::*;
   import fhd_alloc_pkg::*;
 (
-    input  logic   clk,
-    input  logic   rst_n,
-    input  logic   push,
-    input  block_t push_block,
-    input  logic   pop,
-    output block_t head,
-    output logic   due,
-    output logic   full
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 push,
+    input  defer_t               push_entry,
+    input  logic                 pop,
+    output defer_t               head,
+    output logic                 due,
+    output logic                 full,
+    input  logic   [ POOL_W-1:0] query_pool,
+    input  logic   [CLASS_W-1:0] query_class,
+    output logic                 pool_pending,
+    output logic                 class_pending
 );
 
   typedef struct packed {
-    block_t             block;
+    defer_t             entry;
     logic [STAMP_W-1:0] release_stamp;
-  } entry_t;
+  } slot_t;
 
-  entry_t                     entries     [DEFER_DEPTH];
-  logic   [DEFER_INDEX_W-1:0] read_index;
-  logic   [DEFER_INDEX_W-1:0] write_index;
-  logic   [  DEFER_INDEX_W:0] count;
-  logic   [      STAMP_W-1:0] now;
-  logic   [      STAMP_W-1:0] head_wait;
-  logic                       empty;
+  slot_t                     slots       [DEFER_DEPTH];
+  logic  [DEFER_INDEX_W-1:0] read_index;
+  logic  [DEFER_INDEX_W-1:0] write_index;
+  logic  [  DEFER_INDEX_W:0] count;
+  logic  [      STAMP_W-1:0] now;
+  logic  [      STAMP_W-1:0] head_wait;
+  logic                      empty;
 
   // Count cycles for release stamps
   always_ff @(posedge clk) begin
@@ -39,7 +43,7 @@ module fhd_alloc_defer
   // Store entries in arrival order
   always_ff @(posedge clk) begin
     if (push) begin
-      entries[write_index] <= '{block: push_block, release_stamp: now + STAMP_W'(FREE_DELAY)};
+      slots[write_index] <= '{entry: push_entry, release_stamp: now + STAMP_W'(FREE_DELAY)};
     end
   end
 
@@ -59,13 +63,30 @@ module fhd_alloc_defer
     end
   end
 
-  assign head = entries[read_index].block;
+  assign head = slots[read_index].entry;
   assign empty = (count == '0);
   assign full = (count == (DEFER_INDEX_W + 1)'(DEFER_DEPTH));
 
   // Release the head once its stamp has passed. The difference is read as signed, so an entry
   // that waits up to 2^(STAMP_W-1) cycles past its stamp is still seen as due.
-  assign head_wait = now - entries[read_index].release_stamp;
+  assign head_wait = now - slots[read_index].release_stamp;
   assign due = !empty && !head_wait[STAMP_W-1];
+
+  // Look for waiting blocks of the pool and class in hand. Blocks that will refill a reserve
+  // never reach a free list, so they do not count for the class.
+  always_comb begin
+    pool_pending  = 1'b0;
+    class_pending = 1'b0;
+    for (int unsigned index = 0; index < DEFER_DEPTH; index++) begin
+      logic [DEFER_INDEX_W-1:0] age;
+      age = DEFER_INDEX_W'(index) - read_index;
+      if ((DEFER_INDEX_W + 1)'(age) < count && slots[index].entry.block.pool == query_pool) begin
+        pool_pending = 1'b1;
+        if (!slots[index].entry.refill && slots[index].entry.block.size_class == query_class) begin
+          class_pending = 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule

@@ -10,8 +10,12 @@ interface fhd_alloc_if;
   logic      [      POOL_W-1:0] pool;
   logic      [     CLASS_W-1:0] size_class;
   logic      [BLOCK_ADDR_W-1:0] base;
+  logic                         use_reserve;
+  logic                         refill;
+  logic      [     CLASS_W-1:0] refill_class;
   logic                         ack;
   logic                         granted;
+  logic                         from_reserve;
   logic      [BLOCK_ADDR_W-1:0] grant_base;
 
   // Free-list link words, carried over the update engine's bank ports
@@ -25,19 +29,20 @@ interface fhd_alloc_if;
   link_t                        mem_rdata;
 
   modport rupd(
-      output req, op, pool, size_class, base,
-      input ack, granted, grant_base,
+      output req, op, pool, size_class, base, use_reserve, refill, refill_class,
+      input ack, granted, from_reserve, grant_base,
       input mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
       output mem_ack, mem_rvalid, mem_rdata
   );
   modport alloc(
-      input req, op, pool, size_class, base,
-      output ack, granted, grant_base,
+      input req, op, pool, size_class, base, use_reserve, refill, refill_class,
+      output ack, granted, from_reserve, grant_base,
       output mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
       input mem_ack, mem_rvalid, mem_rdata
   );
   modport monitor(
-      input req, op, pool, size_class, base, ack, granted, grant_base,
+      input req, op, pool, size_class, base, use_reserve, refill, refill_class,
+      input ack, granted, from_reserve, grant_base,
       input mem_req, mem_we, mem_pool, mem_addr, mem_wdata, mem_ack, mem_rvalid, mem_rdata
   );
 endinterface

@@ -45,6 +45,13 @@ package fhd_alloc_pkg;
     logic [CLASS_W-1:0]      size_class;
   } block_t;
 
+  // Deferred block, and the reserve class its release refills
+  typedef struct packed {
+    block_t             block;
+    logic               refill;
+    logic [CLASS_W-1:0] refill_class;
+  } defer_t;
+
   function automatic logic [BLOCK_WORDS_W-1:0] class_size(input logic [CLASS_W-1:0] size_class);
     class_size = '0;
     for (int unsigned c = 0; c < SIZE_CLASSES; c++) begin
@@ -83,6 +90,23 @@ package fhd_alloc_pkg;
       return SIZE_CLASSES;
     end
     return 32'(class_of(BLOCK_WORDS_W'(MAX_CHILD_ARRAY))) + 1;
+  endfunction
+
+  // Delete reserve: one block of every class a pool uses, none at level 0
+  function automatic int unsigned reserve_classes(input int unsigned pool);
+    return (pool == 0) ? 0 : pool_classes(pool);
+  endfunction
+
+  // Words below a class in the reserve area
+  function automatic int unsigned reserve_offset(input int unsigned size_class);
+    reserve_offset = 0;
+    for (int unsigned c = 0; c < size_class; c++) begin
+      reserve_offset += CLASS_SIZE[c];
+    end
+  endfunction
+
+  function automatic int unsigned reserve_words(input int unsigned pool);
+    return reserve_offset(reserve_classes(pool));
   endfunction
 
 endpackage

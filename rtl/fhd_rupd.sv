@@ -3,6 +3,7 @@
 module fhd_rupd
   import fhd_pkg::*;
   import fhd_alloc_pkg::*;
+  import fhd_rupd_pkg::*;
 (
     input logic              clk,
     input logic              rst_n,
@@ -13,154 +14,137 @@ module fhd_rupd
           fhd_alloc_if.rupd  alloc
 );
 
-  // Banks are numbered like pools, with the root table last
-  localparam int unsigned BANKS = POOLS + 1;
-  localparam int unsigned BANK_ROOT = POOLS;
-  localparam int unsigned BANK_W = 4;
-  localparam int unsigned LEVEL_W = 4;
-  localparam int unsigned LENGTH_W = 7;
-  localparam int unsigned COUNT_W = BLOCK_WORDS_W;
-  localparam int unsigned INT_INDEX_W = 6;
-  localparam int unsigned EXT_INDEX_W = 6;
-
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
-    S_PREP,
-    S_ROOT_READ,
-    S_ROOT_WAIT,
-    S_NODE_READ,
-    S_NODE_WAIT,
-    S_NODE_COUNT,
-    S_NODE_DECIDE,
+    S_WALK,
+    S_DECIDE,
     S_ALLOC,
     S_ROLLBACK,
     S_FRESH,
-    S_COPY_NEXT,
-    S_COPY_READ,
-    S_COPY_WAIT,
-    S_COPY_WRITE,
+    S_COPY,
     S_PUBLISH,
     S_UNLINK,
     S_DONE
   } state_e;
 
-  state_e                                       state;
-  status_e                                      status;
+  state_e                                        state;
+  status_e                                       status;
 
   // Command in hand
-  opcode_e                                      opcode;
-  family_e                                      family;
-  logic    [       VRF_W-1:0]                   vrf;
-  logic    [  NEXT_HOP_W-1:0]                   next_hop;
-  logic    [  TRIE_KEY_W-1:0]                   key;
-  logic    [    LENGTH_W-1:0]                   length;
-  logic    [     LEVEL_W-1:0]                   prefix_level;
-  logic                                         long_prefix;
-  logic                                         last_level;
-  logic    [ INT_INDEX_W-1:0]                   int_index;
+  opcode_e                                       opcode;
+  family_e                                       family;
+  logic    [        VRF_W-1:0]                   vrf;
+  logic    [   NEXT_HOP_W-1:0]                   next_hop;
+  logic    [   TRIE_KEY_W-1:0]                   key;
+  logic    [     LENGTH_W-1:0]                   length;
 
-  // Walk
-  logic    [     LEVEL_W-1:0]                   level;
-  logic    [ NODE_ADDR_W-1:0]                   node_addr;
-  node_t                                        node;
-  logic    [     COUNT_W-1:0]                   int_total;
-  logic    [     COUNT_W-1:0]                   int_below;
-  logic    [     COUNT_W-1:0]                   ext_total;
-  logic    [     COUNT_W-1:0]                   ext_below;
-  logic                                         int_present;
-  logic                                         ext_present;
-  logic    [     COUNT_W-1:0]                   result_rank;
+  // Walk outcome
+  logic                                          walk_start;
+  logic                                          walk_done;
+  logic                                          walk_req;
+  logic    [       BANK_W-1:0]                   walk_bank;
+  logic    [ BLOCK_ADDR_W-1:0]                   walk_addr;
+  logic    [      LEVEL_W-1:0]                   prefix_level;
+  logic                                          long_prefix;
+  logic    [  INT_INDEX_W-1:0]                   int_index;
+  logic                                          root_found;
+  logic    [      LEVEL_W-1:0]                   level;
+  logic    [  NODE_ADDR_W-1:0]                   node_addr;
+  logic    [ CHILD_BASE_W-1:0]                   child_base;
+  logic    [RESULT_BASE_W-1:0]                   result_base;
+  logic    [      COUNT_W-1:0]                   ext_total;
+  logic    [      COUNT_W-1:0]                   ext_below;
+  logic                                          survivor_valid;
+  logic    [      LEVEL_W-1:0]                   survivor_level;
+  logic    [  NODE_ADDR_W-1:0]                   survivor_addr;
+  logic    [ CHILD_BASE_W-1:0]                   survivor_child_base;
+  logic    [      COUNT_W-1:0]                   survivor_total;
+  logic    [      COUNT_W-1:0]                   survivor_rank;
+
+  // Decision inputs
+  logic                                          reached;
+  logic                                          present;
+  logic    [      COUNT_W-1:0]                   results_total;
+  logic    [      COUNT_W-1:0]                   result_rank;
+  logic                                          node_empties;
+  node_t                                         node_set;
+  node_t                                         node_cleared;
+  node_t                                         survivor_cleared;
+  logic    [        POOLS-1:0]                   empty_unlink_mask;
+  logic    [        POOLS-1:0][BLOCK_ADDR_W-1:0] empty_unlink_base;
+  logic    [        POOLS-1:0][     CLASS_W-1:0] empty_unlink_class;
 
   // Blocks
-  logic                                         from_root;
-  logic                                         branch;
-  logic    [     LEVEL_W-1:0]                   first_level;
-  logic    [       POOLS-1:0]                   need_mask;
-  logic    [       POOLS-1:0]                   taken_mask;
-  logic    [       POOLS-1:0][BLOCK_ADDR_W-1:0] block_base;
-  logic                                         unlink_valid;
-  block_t                                       unlink_block;
+  logic                                          branch;
+  logic    [      LEVEL_W-1:0]                   first_level;
+  logic    [        POOLS-1:0]                   need_mask;
+  logic    [        POOLS-1:0]                   taken_mask;
+  logic    [        POOLS-1:0][BLOCK_ADDR_W-1:0] block_base;
+  logic                                          reserve_used;
+  logic    [        POOLS-1:0]                   unlink_mask;
+  logic    [        POOLS-1:0][BLOCK_ADDR_W-1:0] unlink_base;
+  logic    [        POOLS-1:0][     CLASS_W-1:0] unlink_class;
+  logic    [       POOL_W-1:0]                   unlink_pool;
 
   // Copy
-  logic    [      POOL_W-1:0]                   copy_pool;
-  logic    [     CLASS_W-1:0]                   copy_class;
-  logic    [BLOCK_ADDR_W-1:0]                   copy_src;
-  logic    [     COUNT_W-1:0]                   copy_count;
-  logic    [     COUNT_W-1:0]                   copy_rank;
-  logic    [     COUNT_W-1:0]                   copy_index;
-  logic    [     COUNT_W-1:0]                   copy_offset;
-  logic    [       POOLS-1:0]                   fresh_pending;
+  logic                                          copy_start;
+  logic                                          copy_done;
+  logic                                          copy_remove;
+  logic    [       POOL_W-1:0]                   copy_pool;
+  logic    [      CLASS_W-1:0]                   copy_class;
+  logic    [ BLOCK_ADDR_W-1:0]                   copy_src;
+  logic    [ BLOCK_ADDR_W-1:0]                   copy_dst;
+  logic    [      COUNT_W-1:0]                   copy_count;
+  logic    [      COUNT_W-1:0]                   copy_rank;
+  logic                                          copy_req;
+  logic                                          copy_we;
+  logic    [       BANK_W-1:0]                   copy_bank;
+  logic    [ BLOCK_ADDR_W-1:0]                   copy_addr;
+  logic    [       NODE_W-1:0]                   copy_wdata;
+  logic    [        POOLS-1:0]                   fresh_pending;
+  logic    [       NODE_W-1:0]                   fresh_word          [POOLS];
+
+  // Publishing write
+  logic                                          publish_root;
+  logic                                          publish_valid;
+  logic                                          publish_child;
+  logic                                          publish_result;
+  logic    [      LEVEL_W-1:0]                   publish_level;
+  logic    [  NODE_ADDR_W-1:0]                   publish_addr;
+  node_t                                         publish_node;
+  node_t                                         publish_word;
+  logic                                          write_valid;
+  logic    [       BANK_W-1:0]                   write_bank;
+  logic    [ BLOCK_ADDR_W-1:0]                   write_addr;
+  logic    [       NODE_W-1:0]                   write_wdata;
 
   // Single bank access in flight
-  logic                                         acc_valid;
-  logic    [      BANK_W-1:0]                   acc_bank;
-  logic                                         acc_we;
-  logic    [BLOCK_ADDR_W-1:0]                   acc_addr;
-  logic    [      NODE_W-1:0]                   acc_wdata;
-  logic                                         acc_ack;
-  logic                                         acc_rvalid;
-  logic    [      NODE_W-1:0]                   acc_rdata;
+  logic                                          acc_req;
+  logic                                          acc_we;
+  logic    [       BANK_W-1:0]                   acc_bank;
+  logic    [ BLOCK_ADDR_W-1:0]                   acc_addr;
+  logic    [       NODE_W-1:0]                   acc_wdata;
+  logic                                          acc_ack;
+  logic                                          acc_rvalid;
+  logic    [       NODE_W-1:0]                   acc_rdata;
 
   // Per-bank requests of this engine
-  logic    [       BANKS-1:0]                   own_req;
-  logic    [       BANKS-1:0]                   own_we;
-  logic    [BLOCK_ADDR_W-1:0]                   own_addr      [BANKS];
-  logic    [      NODE_W-1:0]                   own_wdata     [BANKS];
-  logic    [       BANKS-1:0]                   own_ack;
-  logic    [       BANKS-1:0]                   own_rvalid;
-  logic    [      NODE_W-1:0]                   bank_rdata    [BANKS];
-  logic    [       POOLS-1:0]                   link_req;
-  logic    [       POOLS-1:0]                   link_ack;
-  logic    [       POOLS-1:0]                   link_rvalid;
+  logic    [        BANKS-1:0]                   own_req;
+  logic    [        BANKS-1:0]                   own_we;
+  logic    [ BLOCK_ADDR_W-1:0]                   own_addr            [BANKS];
+  logic    [       NODE_W-1:0]                   own_wdata           [BANKS];
+  logic    [        BANKS-1:0]                   own_ack;
+  logic    [        BANKS-1:0]                   own_rvalid;
+  logic    [       NODE_W-1:0]                   bank_rdata          [BANKS];
 
-  logic    [      NODE_W-1:0]                   fresh_word    [POOLS];
-  logic    [       POOLS-1:0]                   alloc_pending;
-  logic    [      POOL_W-1:0]                   alloc_pool;
-  logic    [      POOL_W-1:0]                   rollback_pool;
-  logic    [     LEVEL_W-1:0]                   prep_level;
-  logic    [             2:0]                   prep_relative;
-  logic    [ EXT_INDEX_W-1:0]                   prep_chunk;
-  logic    [ EXT_INDEX_W-1:0]                   level_chunk;
-  logic    [BLOCK_ADDR_W-1:0]                   copy_dst;
-  root_t                                        root_word;
-  node_t                                        publish_node;
-
-  function automatic logic [COUNT_W-1:0] popcount(input logic [EXT_BITMAP_W-1:0] bits);
-    popcount = '0;
-    for (int unsigned index = 0; index < EXT_BITMAP_W; index++) begin
-      popcount += COUNT_W'(bits[index]);
-    end
-  endfunction
-
-  // Six key bits that a level consumes
-  function automatic logic [EXT_INDEX_W-1:0] chunk_of(input logic [TRIE_KEY_W-1:0] trie_key,
-                                                      input logic [LEVEL_W-1:0] at_level);
-    chunk_of = '0;
-    for (int unsigned index = 0; index < LEVELS; index++) begin
-      if (at_level == LEVEL_W'(index)) begin
-        chunk_of = trie_key[TRIE_KEY_W-1-STRIDE*index-:STRIDE];
-      end
-    end
-  endfunction
-
-  // Level whose node holds a trie length, with /66 kept at level 10
-  function automatic logic [LEVEL_W-1:0] level_of(input logic [LENGTH_W-1:0] trie_length);
-    level_of = '0;
-    for (int unsigned index = 1; index < LEVELS; index++) begin
-      if (32'(trie_length) >= STRIDE * index) begin
-        level_of = LEVEL_W'(index);
-      end
-    end
-  endfunction
-
-  function automatic logic [TRIE_KEY_W-1:0] prefix_mask(input logic [LENGTH_W-1:0] trie_length);
-    for (int unsigned index = 0; index < TRIE_KEY_W; index++) begin
-      prefix_mask[index] = (TRIE_KEY_W - 1 - index) < 32'(trie_length);
-    end
-  endfunction
+  logic    [        POOLS-1:0]                   alloc_pending;
+  logic    [       POOL_W-1:0]                   alloc_pool;
+  logic    [       POOL_W-1:0]                   rollback_pool;
 
   // Capture a command
   assign cmd.ready = (state == S_IDLE);
+  assign walk_start = cmd.valid && cmd.ready && cmd.cmd.opcode inside {
+      OP_ROUTE_INSERT, OP_ROUTE_REPLACE, OP_ROUTE_DELETE};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,59 +165,52 @@ module fhd_rupd
         };
         length <= LENGTH_W'(cmd.cmd.length) + LENGTH_W'(V4_KEY_OFFSET);
       end
-    end else if (state == S_PREP) begin
-      key <= key & prefix_mask(length);
     end
   end
 
-  // Locate the prefix inside its node
-  always_comb begin
-    prep_level = level_of(length);
-    prep_relative = 3'(length - LENGTH_W'(STRIDE) * LENGTH_W'(prep_level));
-    prep_chunk = chunk_of(key, prep_level);
-    level_chunk = chunk_of(key, level);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prefix_level <= '0;
-      long_prefix <= 1'b0;
-      last_level <= 1'b0;
-      int_index <= '0;
-    end else if (state == S_PREP) begin
-      prefix_level <= prep_level;
-      long_prefix  <= (length == LENGTH_W'(MAX_V6_LENGTH));
-      last_level   <= (prep_level == LEVEL_W'(LEVELS - 1));
-      if (length == LENGTH_W'(MAX_V6_LENGTH)) begin
-        int_index <= '0;
-      end else begin
-        int_index <= INT_INDEX_W'((7'd1 << prep_relative) - 7'd1)
-            + INT_INDEX_W'({1'b0, prep_chunk} >> (3'(STRIDE) - prep_relative));
-      end
-    end
-  end
-
-  // Count bitmap bits around the key's position
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      int_present <= 1'b0;
-      ext_present <= 1'b0;
-    end else if (state == S_NODE_COUNT) begin
-      int_total <= popcount({1'b0, node.int_bitmap});
-      int_below <= popcount(
-          {1'b0, node.int_bitmap & ((INT_BITMAP_W'(1'b1) << int_index) - INT_BITMAP_W'(1'b1))}
-      );
-      ext_total <= popcount(node.ext_bitmap);
-      ext_below <= popcount(
-          node.ext_bitmap & ((EXT_BITMAP_W'(1'b1) << level_chunk) - EXT_BITMAP_W'(1'b1))
-      );
-      int_present <= node.int_bitmap[int_index];
-      ext_present <= node.ext_bitmap[level_chunk];
-    end
-  end
-
-  // Place of the prefix's result, with /66 results after the internal ones
-  assign result_rank = long_prefix ? int_total + ext_below : int_below;
+  fhd_rupd_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(walk_start),
+      .family(family),
+      .vrf(vrf),
+      .key(key),
+      .length(length),
+      .done(walk_done),
+      .acc_req(walk_req),
+      .acc_bank(walk_bank),
+      .acc_addr(walk_addr),
+      .acc_ack(acc_ack),
+      .acc_rvalid(acc_rvalid),
+      .acc_rdata(acc_rdata),
+      .prefix_level(prefix_level),
+      .long_prefix(long_prefix),
+      .int_index(int_index),
+      .root_found(root_found),
+      .level(level),
+      .node_addr(node_addr),
+      .child_base(child_base),
+      .result_base(result_base),
+      .ext_total(ext_total),
+      .ext_below(ext_below),
+      .survivor_valid(survivor_valid),
+      .survivor_level(survivor_level),
+      .survivor_addr(survivor_addr),
+      .survivor_child_base(survivor_child_base),
+      .survivor_total(survivor_total),
+      .survivor_rank(survivor_rank),
+      .reached(reached),
+      .present(present),
+      .results_total(results_total),
+      .result_rank(result_rank),
+      .node_empties(node_empties),
+      .node_set(node_set),
+      .node_cleared(node_cleared),
+      .survivor_cleared(survivor_cleared),
+      .empty_unlink_mask(empty_unlink_mask),
+      .empty_unlink_base(empty_unlink_base),
+      .empty_unlink_class(empty_unlink_class)
+  );
 
   // Build fresh path nodes
   for (genvar node_level = 0; node_level < LEVELS; node_level++) begin : g_fresh
@@ -261,17 +238,21 @@ module fhd_rupd
 
   assign fresh_word[POOL_RESULT] = NODE_W'(next_hop);
 
-  // Pick the next pool to allocate from and the next block to return
+  // Pick the next pool to allocate from, the next block to return and the next to unlink
   always_comb begin
     alloc_pending = need_mask & ~taken_mask;
     alloc_pool = '0;
     rollback_pool = '0;
+    unlink_pool = '0;
     for (int unsigned pool = POOLS; pool > 0; pool--) begin
       if (alloc_pending[pool-1]) begin
         alloc_pool = POOL_W'(pool - 1);
       end
       if (taken_mask[pool-1]) begin
         rollback_pool = POOL_W'(pool - 1);
+      end
+      if (unlink_mask[pool-1]) begin
+        unlink_pool = POOL_W'(pool - 1);
       end
     end
   end
@@ -283,6 +264,9 @@ module fhd_rupd
     alloc.pool = alloc_pool;
     alloc.size_class = (alloc_pool == copy_pool) ? copy_class : '0;
     alloc.base = '0;
+    alloc.use_reserve = copy_remove;
+    alloc.refill = 1'b0;
+    alloc.refill_class = copy_class;
     if (state == S_ALLOC) begin
       alloc.req = |alloc_pending;
     end else if (state == S_ROLLBACK) begin
@@ -292,37 +276,78 @@ module fhd_rupd
       alloc.size_class = (rollback_pool == copy_pool) ? copy_class : '0;
       alloc.base = block_base[rollback_pool];
     end else if (state == S_UNLINK) begin
-      alloc.req = unlink_valid;
+      alloc.req = |unlink_mask;
       alloc.op = BLOCK_DEFER;
-      alloc.pool = unlink_block.pool;
-      alloc.size_class = unlink_block.size_class;
-      alloc.base = unlink_block.base;
+      alloc.pool = unlink_pool;
+      alloc.size_class = unlink_class[unlink_pool];
+      alloc.base = unlink_base[unlink_pool];
+      alloc.refill = reserve_used && (unlink_pool == copy_pool);
     end
   end
 
-  // Publishing words
-  assign copy_dst  = block_base[copy_pool];
-  assign root_word = '{valid: 1'b1, ptr: ROOT_PTR_W'(block_base[0])};
+  // Copy the changed array into its fresh block
+  assign copy_dst   = block_base[copy_pool];
+  assign copy_start = (state == S_FRESH) && (fresh_pending == '0);
 
+  fhd_rupd_copy u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(copy_start),
+      .remove(copy_remove),
+      .bank(BANK_W'(copy_pool)),
+      .src(copy_src),
+      .dst(copy_dst),
+      .count(copy_count),
+      .rank(copy_rank),
+      .fresh(fresh_word[copy_pool]),
+      .done(copy_done),
+      .acc_req(copy_req),
+      .acc_we(copy_we),
+      .acc_bank(copy_bank),
+      .acc_addr(copy_addr),
+      .acc_wdata(copy_wdata),
+      .acc_ack(acc_ack),
+      .acc_rvalid(acc_rvalid),
+      .acc_rdata(acc_rdata)
+  );
+
+  // Publishing word with the fresh block linked in
   always_comb begin
-    publish_node = node;
-    if (branch) begin
-      publish_node.ext_bitmap[level_chunk] = 1'b1;
-      publish_node.child_base = CHILD_BASE_W'(copy_dst);
-    end else begin
-      if (long_prefix) begin
-        publish_node.ext_bitmap[level_chunk] = 1'b1;
-      end else begin
-        publish_node.int_bitmap[int_index] = 1'b1;
-      end
-      publish_node.result_base = copy_dst;
+    publish_word = publish_node;
+    if (publish_child) begin
+      publish_word.child_base = CHILD_BASE_W'(copy_dst);
+    end
+    if (publish_result) begin
+      publish_word.result_base = copy_dst;
+    end
+  end
+
+  // Share one access between walk, copy and publishing write
+  always_comb begin
+    acc_req   = write_valid;
+    acc_we    = 1'b1;
+    acc_bank  = write_bank;
+    acc_addr  = write_addr;
+    acc_wdata = write_wdata;
+    if (state == S_WALK) begin
+      acc_req   = walk_req;
+      acc_we    = 1'b0;
+      acc_bank  = walk_bank;
+      acc_addr  = walk_addr;
+      acc_wdata = '0;
+    end else if (state == S_COPY) begin
+      acc_req   = copy_req;
+      acc_we    = copy_we;
+      acc_bank  = copy_bank;
+      acc_addr  = copy_addr;
+      acc_wdata = copy_wdata;
     end
   end
 
   // Route the engine's accesses to the banks
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      own_req[bank] = acc_valid && (acc_bank == BANK_W'(bank));
+      own_req[bank] = acc_req && (acc_bank == BANK_W'(bank));
       own_we[bank] = acc_we;
       own_addr[bank] = acc_addr;
       own_wdata[bank] = acc_wdata;
@@ -334,81 +359,34 @@ module fhd_rupd
         own_addr[pool] = block_base[pool];
         own_wdata[pool] = fresh_word[pool];
       end
-      link_req[pool] = alloc.mem_req && (alloc.mem_pool == POOL_W'(pool));
     end
     acc_ack = own_ack[acc_bank];
     acc_rvalid = own_rvalid[acc_bank];
     acc_rdata = bank_rdata[acc_bank];
   end
 
-  for (genvar node_level = 0; node_level < LEVELS; node_level++) begin : g_node_port
-    fhd_rupd_port_mux #(
-        .PORT_ADDR_W(NODE_ADDR_W),
-        .PORT_DATA_W(NODE_W),
-        .WORD_W(NODE_W)
-    ) u_mux (
-        .clk(clk),
-        .rst_n(rst_n),
-        .own_req(own_req[node_level]),
-        .own_we(own_we[node_level]),
-        .own_addr(own_addr[node_level]),
-        .own_wdata(own_wdata[node_level]),
-        .own_ack(own_ack[node_level]),
-        .own_rvalid(own_rvalid[node_level]),
-        .link_req(link_req[node_level]),
-        .link_we(alloc.mem_we),
-        .link_addr(alloc.mem_addr),
-        .link_wdata(alloc.mem_wdata),
-        .link_ack(link_ack[node_level]),
-        .link_rvalid(link_rvalid[node_level]),
-        .rdata(bank_rdata[node_level]),
-        .port(node_port[node_level])
-    );
-  end
-
-  fhd_rupd_port_mux #(
-      .PORT_ADDR_W(RESULT_ADDR_W),
-      .PORT_DATA_W(RESULT_W),
-      .WORD_W(NODE_W)
-  ) u_result_mux (
+  fhd_rupd_ports u_ports (
       .clk(clk),
       .rst_n(rst_n),
-      .own_req(own_req[POOL_RESULT]),
-      .own_we(own_we[POOL_RESULT]),
-      .own_addr(own_addr[POOL_RESULT]),
-      .own_wdata(own_wdata[POOL_RESULT]),
-      .own_ack(own_ack[POOL_RESULT]),
-      .own_rvalid(own_rvalid[POOL_RESULT]),
-      .link_req(link_req[POOL_RESULT]),
+      .own_req(own_req),
+      .own_we(own_we),
+      .own_addr(own_addr),
+      .own_wdata(own_wdata),
+      .own_ack(own_ack),
+      .own_rvalid(own_rvalid),
+      .bank_rdata(bank_rdata),
+      .link_req(alloc.mem_req),
       .link_we(alloc.mem_we),
+      .link_pool(alloc.mem_pool),
       .link_addr(alloc.mem_addr),
       .link_wdata(alloc.mem_wdata),
-      .link_ack(link_ack[POOL_RESULT]),
-      .link_rvalid(link_rvalid[POOL_RESULT]),
-      .rdata(bank_rdata[POOL_RESULT]),
-      .port(result_port)
+      .link_ack(alloc.mem_ack),
+      .link_rvalid(alloc.mem_rvalid),
+      .link_rdata(alloc.mem_rdata),
+      .root_port(root_port),
+      .node_port(node_port),
+      .result_port(result_port)
   );
-
-  // The root table is never shared with the allocator
-  assign root_port.req = own_req[BANK_ROOT];
-  assign root_port.we = own_we[BANK_ROOT];
-  assign root_port.addr = ROOT_INDEX_W'(own_addr[BANK_ROOT]);
-  assign root_port.wdata = ROOT_W'(own_wdata[BANK_ROOT]);
-  assign own_ack[BANK_ROOT] = root_port.ack;
-  assign own_rvalid[BANK_ROOT] = root_port.rvalid;
-  assign bank_rdata[BANK_ROOT] = NODE_W'(root_port.rdata);
-
-  // Return link words to the allocator
-  always_comb begin
-    alloc.mem_ack = |link_ack;
-    alloc.mem_rvalid = |link_rvalid;
-    alloc.mem_rdata = '0;
-    for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (link_rvalid[pool]) begin
-        alloc.mem_rdata = bank_rdata[pool][LINK_W-1:0];
-      end
-    end
-  end
 
   // Outcome
   assign cmd.publish = (state == S_PUBLISH) && acc_ack;
@@ -420,26 +398,28 @@ module fhd_rupd
     if (!rst_n) begin
       state <= S_IDLE;
       status <= ST_OK;
-      acc_valid <= 1'b0;
-      acc_bank <= '0;
-      acc_we <= 1'b0;
+      write_valid <= 1'b0;
+      write_bank <= '0;
       need_mask <= '0;
       taken_mask <= '0;
+      unlink_mask <= '0;
       fresh_pending <= '0;
-      unlink_valid <= 1'b0;
-      from_root <= 1'b0;
+      reserve_used <= 1'b0;
       branch <= 1'b0;
-      level <= '0;
       first_level <= '0;
+      copy_remove <= 1'b0;
       copy_pool <= '0;
       copy_class <= '0;
       copy_count <= '0;
       copy_rank <= '0;
-      copy_index <= '0;
-      copy_offset <= '0;
+      publish_root <= 1'b0;
+      publish_valid <= 1'b0;
+      publish_child <= 1'b0;
+      publish_result <= 1'b0;
+      publish_level <= '0;
     end else begin
-      if (acc_ack) begin
-        acc_valid <= 1'b0;
+      if (write_valid && acc_ack) begin
+        write_valid <= 1'b0;
       end
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         if (fresh_pending[pool] && own_ack[pool]) begin
@@ -452,11 +432,16 @@ module fhd_rupd
           if (cmd.valid) begin
             need_mask <= '0;
             taken_mask <= '0;
-            unlink_valid <= 1'b0;
-            from_root <= 1'b0;
+            unlink_mask <= '0;
+            reserve_used <= 1'b0;
             branch <= 1'b0;
-            if (cmd.cmd.opcode == OP_ROUTE_INSERT || cmd.cmd.opcode == OP_ROUTE_REPLACE) begin
-              state <= S_PREP;
+            copy_remove <= 1'b0;
+            copy_count <= '0;
+            publish_root <= 1'b0;
+            publish_child <= 1'b0;
+            publish_result <= 1'b0;
+            if (walk_start) begin
+              state <= S_WALK;
             end else begin
               status <= ST_NOT_FOUND;
               state  <= S_DONE;
@@ -464,33 +449,19 @@ module fhd_rupd
           end
         end
 
-        // Read the VRF root
-        S_PREP: begin
-          acc_valid <= 1'b1;
-          acc_bank <= BANK_W'(BANK_ROOT);
-          acc_we <= 1'b0;
-          acc_addr <= BLOCK_ADDR_W'({family, vrf});
-          state <= S_ROOT_READ;
-        end
-
-        S_ROOT_READ: begin
-          if (acc_ack) begin
-            state <= S_ROOT_WAIT;
+        S_WALK: begin
+          if (walk_done) begin
+            state <= S_DECIDE;
           end
         end
 
-        S_ROOT_WAIT: begin
-          if (acc_rvalid) begin
-            if (acc_rdata[ROOT_W-1]) begin
-              level <= '0;
-              node_addr <= NODE_ADDR_W'(acc_rdata[ROOT_PTR_W-1:0]);
-              acc_valid <= 1'b1;
-              acc_bank <= '0;
-              acc_addr <= BLOCK_ADDR_W'(acc_rdata[ROOT_PTR_W-1:0]);
-              state <= S_NODE_READ;
-            end else if (opcode == OP_ROUTE_INSERT) begin
+        S_DECIDE: begin
+          state <= S_ALLOC;
+          publish_level <= level;
+          publish_addr <= node_addr;
+          if (!root_found) begin
+            if (opcode == OP_ROUTE_INSERT) begin
               // Start a new VRF from a fresh root
-              from_root <= 1'b1;
               branch <= 1'b1;
               first_level <= '0;
               for (int unsigned pool = 0; pool < POOLS; pool++) begin
@@ -499,94 +470,109 @@ module fhd_rupd
               copy_pool <= '0;
               copy_class <= '0;
               copy_src <= '0;
-              copy_count <= COUNT_W'(1);
+              copy_count <= COUNT_W'(1'b1);
               copy_rank <= '0;
-              state <= S_ALLOC;
+              publish_root <= 1'b1;
+              publish_valid <= 1'b1;
             end else begin
               status <= ST_NOT_FOUND;
               state  <= S_DONE;
             end
-          end
-        end
-
-        S_NODE_READ: begin
-          if (acc_ack) begin
-            state <= S_NODE_WAIT;
-          end
-        end
-
-        S_NODE_WAIT: begin
-          if (acc_rvalid) begin
-            node  <= acc_rdata;
-            state <= S_NODE_COUNT;
-          end
-        end
-
-        S_NODE_COUNT: begin
-          state <= S_NODE_DECIDE;
-        end
-
-        S_NODE_DECIDE: begin
-          if (level == prefix_level) begin
-            if ((long_prefix ? ext_present : int_present) == (opcode == OP_ROUTE_REPLACE)) begin
-              if (opcode == OP_ROUTE_REPLACE) begin
-                // Overwrite the result word in place
-                acc_bank <= BANK_W'(POOL_RESULT);
-                acc_we <= 1'b1;
-                acc_addr <= node.result_base + BLOCK_ADDR_W'(result_rank);
-                acc_wdata <= NODE_W'(next_hop);
-                state <= S_PUBLISH;
-              end else begin
-                // Copy the result array with the new result at its rank
-                copy_pool <= POOL_W'(POOL_RESULT);
-                copy_src <= node.result_base;
-                copy_count <= int_total + (last_level ? ext_total : '0) + 1'b1;
-                copy_class <= class_of(int_total + (last_level ? ext_total : '0) + 1'b1);
-                copy_rank <= result_rank;
-                need_mask <= POOLS'(1'b1) << POOL_RESULT;
-                unlink_valid <= (int_total + (last_level ? ext_total : '0)) != '0;
-                unlink_block <= '{
-                    pool: POOL_W'(POOL_RESULT),
-                    base: node.result_base,
-                    size_class: class_of(int_total + (last_level ? ext_total : '0))
-                };
-                state <= S_ALLOC;
+          end else if (!reached) begin
+            if (opcode == OP_ROUTE_INSERT) begin
+              // Hang a fresh path below this node, copying its child array
+              branch <= 1'b1;
+              first_level <= level + 1'b1;
+              for (int unsigned pool = 0; pool < POOLS; pool++) begin
+                need_mask[pool] <= (pool == POOL_RESULT)
+                    || ((LEVEL_W'(pool) > level) && (LEVEL_W'(pool) <= prefix_level));
               end
+              copy_pool <= level + 1'b1;
+              copy_src <= BLOCK_ADDR_W'(child_base);
+              copy_count <= ext_total + 1'b1;
+              copy_class <= class_of(ext_total + 1'b1);
+              copy_rank <= ext_below;
+              unlink_mask[level+1'b1] <= ext_total != '0;
+              unlink_base[level+1'b1] <= BLOCK_ADDR_W'(child_base);
+              unlink_class[level+1'b1] <= class_of(ext_total);
+              publish_node <= node_set;
+              publish_child <= 1'b1;
             end else begin
-              status <= (opcode == OP_ROUTE_REPLACE) ? ST_NOT_FOUND : ST_EXISTS;
+              status <= ST_NOT_FOUND;
               state  <= S_DONE;
             end
-          end else if (ext_present) begin
-            level <= level + 1'b1;
-            node_addr <= node.child_base + NODE_ADDR_W'(ext_below);
-            acc_valid <= 1'b1;
-            acc_bank <= level + 1'b1;
-            acc_we <= 1'b0;
-            acc_addr <= BLOCK_ADDR_W'(node.child_base + NODE_ADDR_W'(ext_below));
-            state <= S_NODE_READ;
-          end else if (opcode == OP_ROUTE_INSERT) begin
-            // Hang a fresh path below this node, copying its child array
-            branch <= 1'b1;
-            first_level <= level + 1'b1;
-            for (int unsigned pool = 0; pool < POOLS; pool++) begin
-              need_mask[pool] <= (pool == POOL_RESULT)
-                  || ((LEVEL_W'(pool) > level) && (LEVEL_W'(pool) <= prefix_level));
+          end else if (opcode == OP_ROUTE_REPLACE) begin
+            // Overwrite the result word in place
+            if (present) begin
+              write_bank <= BANK_W'(POOL_RESULT);
+              write_addr <= result_base + BLOCK_ADDR_W'(result_rank);
+              write_wdata <= NODE_W'(next_hop);
+              state <= S_PUBLISH;
+            end else begin
+              status <= ST_NOT_FOUND;
+              state  <= S_DONE;
             end
-            copy_pool <= level + 1'b1;
-            copy_src <= BLOCK_ADDR_W'(node.child_base);
-            copy_count <= ext_total + 1'b1;
-            copy_class <= class_of(ext_total + 1'b1);
-            copy_rank <= ext_below;
-            unlink_valid <= ext_total != '0;
-            unlink_block <= '{
-                pool: level + 1'b1,
-                base: BLOCK_ADDR_W'(node.child_base),
-                size_class: class_of(ext_total)
-            };
-            state <= S_ALLOC;
-          end else begin
+          end else if (opcode == OP_ROUTE_INSERT) begin
+            // Copy the result array with the new result at its rank
+            if (!present) begin
+              copy_pool <= POOL_W'(POOL_RESULT);
+              copy_src <= result_base;
+              copy_count <= results_total + 1'b1;
+              copy_class <= class_of(results_total + 1'b1);
+              copy_rank <= result_rank;
+              need_mask <= POOLS'(1'b1) << POOL_RESULT;
+              unlink_mask[POOL_RESULT] <= results_total != '0;
+              unlink_base[POOL_RESULT] <= result_base;
+              unlink_class[POOL_RESULT] <= class_of(results_total);
+              publish_node <= node_set;
+              publish_result <= 1'b1;
+            end else begin
+              status <= ST_EXISTS;
+              state  <= S_DONE;
+            end
+          end else if (!present) begin
             status <= ST_NOT_FOUND;
             state  <= S_DONE;
+          end else if (!node_empties) begin
+            // Copy the result array without the entry, or drop it if it was the last
+            copy_remove <= 1'b1;
+            copy_pool <= POOL_W'(POOL_RESULT);
+            copy_src <= result_base;
+            copy_count <= results_total - 1'b1;
+            copy_class <= class_of(results_total - 1'b1);
+            copy_rank <= result_rank;
+            need_mask <= POOLS'(results_total != COUNT_W'(1'b1)) << POOL_RESULT;
+            unlink_mask[POOL_RESULT] <= 1'b1;
+            unlink_base[POOL_RESULT] <= result_base;
+            unlink_class[POOL_RESULT] <= class_of(results_total);
+            publish_node <= node_cleared;
+            publish_result <= results_total != COUNT_W'(1'b1);
+          end else if (survivor_valid) begin
+            // Copy the surviving ancestor's child array without the emptied branch
+            copy_remove <= 1'b1;
+            copy_pool <= POOL_W'(survivor_level + 1'b1);
+            copy_src <= BLOCK_ADDR_W'(survivor_child_base);
+            copy_count <= survivor_total - 1'b1;
+            copy_class <= class_of(survivor_total - 1'b1);
+            copy_rank <= survivor_rank;
+            for (int unsigned pool = 0; pool < POOLS; pool++) begin
+              need_mask[pool] <= (LEVEL_W'(pool) == survivor_level + 1'b1)
+                  && (survivor_total != COUNT_W'(1'b1)) && (pool != POOL_RESULT);
+            end
+            unlink_mask   <= empty_unlink_mask;
+            unlink_base   <= empty_unlink_base;
+            unlink_class  <= empty_unlink_class;
+            publish_level <= survivor_level;
+            publish_addr  <= survivor_addr;
+            publish_node  <= survivor_cleared;
+            publish_child <= survivor_total != COUNT_W'(1'b1);
+          end else begin
+            // The VRF and family empties
+            unlink_mask   <= empty_unlink_mask;
+            unlink_base   <= empty_unlink_base;
+            unlink_class  <= empty_unlink_class;
+            publish_root  <= 1'b1;
+            publish_valid <= 1'b0;
           end
         end
 
@@ -596,6 +582,7 @@ module fhd_rupd
             if (alloc.granted) begin
               taken_mask[alloc_pool] <= 1'b1;
               block_base[alloc_pool] <= alloc.grant_base;
+              reserve_used <= reserve_used || alloc.from_reserve;
             end else begin
               state <= S_ROLLBACK;
             end
@@ -616,63 +603,24 @@ module fhd_rupd
         end
 
         S_FRESH: begin
-          if (fresh_pending == '0) begin
-            copy_index <= '0;
-            copy_offset <= '0;
-            state <= S_COPY_NEXT;
+          if (copy_start) begin
+            state <= S_COPY;
           end
         end
 
-        S_COPY_NEXT: begin
-          acc_bank <= copy_pool;
-          if (copy_index == copy_count) begin
-            acc_valid <= 1'b0;
-            acc_we <= 1'b1;
-            if (from_root) begin
-              acc_bank  <= BANK_W'(BANK_ROOT);
-              acc_addr  <= BLOCK_ADDR_W'({family, vrf});
-              acc_wdata <= NODE_W'(root_word);
-            end else begin
-              acc_bank  <= level;
-              acc_addr  <= BLOCK_ADDR_W'(node_addr);
-              acc_wdata <= publish_node;
+        S_COPY: begin
+          if (copy_done) begin
+            write_wdata <= publish_word;
+            write_bank  <= BANK_W'(publish_level);
+            write_addr  <= BLOCK_ADDR_W'(publish_addr);
+            if (publish_root) begin
+              write_bank <= BANK_W'(BANK_ROOT);
+              write_addr <= BLOCK_ADDR_W'({family, vrf});
+              write_wdata <= NODE_W'(root_t
+'{valid: publish_valid, ptr: publish_valid ? ROOT_PTR_W'(block_base[0]) : '0}
+              );
             end
             state <= S_PUBLISH;
-          end else if (copy_index == copy_rank) begin
-            acc_valid <= 1'b1;
-            acc_we <= 1'b1;
-            acc_addr <= copy_dst + BLOCK_ADDR_W'(copy_index);
-            acc_wdata <= fresh_word[copy_pool];
-            state <= S_COPY_WRITE;
-          end else begin
-            acc_valid <= 1'b1;
-            acc_we <= 1'b0;
-            acc_addr <= copy_src + BLOCK_ADDR_W'(copy_offset);
-            state <= S_COPY_READ;
-          end
-        end
-
-        S_COPY_READ: begin
-          if (acc_ack) begin
-            state <= S_COPY_WAIT;
-          end
-        end
-
-        S_COPY_WAIT: begin
-          if (acc_rvalid) begin
-            acc_valid <= 1'b1;
-            acc_we <= 1'b1;
-            acc_addr <= copy_dst + BLOCK_ADDR_W'(copy_index);
-            acc_wdata <= acc_rdata;
-            copy_offset <= copy_offset + 1'b1;
-            state <= S_COPY_WRITE;
-          end
-        end
-
-        S_COPY_WRITE: begin
-          if (acc_ack) begin
-            copy_index <= copy_index + 1'b1;
-            state <= S_COPY_NEXT;
           end
         end
 
@@ -681,14 +629,14 @@ module fhd_rupd
           if (acc_ack) begin
             state <= S_UNLINK;
           end else if (cmd.fence_open) begin
-            acc_valid <= 1'b1;
+            write_valid <= 1'b1;
           end
         end
 
         S_UNLINK: begin
           if (alloc.req && alloc.ack) begin
-            unlink_valid <= 1'b0;
-          end else if (!unlink_valid) begin
+            unlink_mask[unlink_pool] <= 1'b0;
+          end else if (unlink_mask == '0) begin
             status <= ST_OK;
             state  <= S_DONE;
           end

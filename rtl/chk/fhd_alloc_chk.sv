@@ -6,26 +6,31 @@ module fhd_alloc_chk
 #(
     parameter int unsigned POOL_ROWS[POOLS] = POOL_ROWS_DEFAULT
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          link_req,
-    input block_op_e                                     link_op,
-    input logic      [      POOL_W-1:0]                  link_pool,
-    input logic      [     CLASS_W-1:0]                  link_size_class,
-    input logic      [BLOCK_ADDR_W-1:0]                  link_base,
-    input logic                                          link_ack,
-    input logic                                          link_granted,
-    input logic      [BLOCK_ADDR_W-1:0]                  link_grant_base,
-    input logic                                          mem_req,
-    input logic                                          mem_we,
-    input logic      [      POOL_W-1:0]                  mem_pool,
-    input logic      [BLOCK_ADDR_W-1:0]                  mem_addr,
-    input link_t                                         mem_wdata,
-    input logic                                          mem_ack,
-    input logic                                          idle,
-    input logic      [       POOLS-1:0][POOL_FREE_W-1:0] free_words,
-    input logic                                          defer_pop,
-    input block_t                                        defer_head
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           link_req,
+    input block_op_e                                      link_op,
+    input logic      [      POOL_W-1:0]                   link_pool,
+    input logic      [     CLASS_W-1:0]                   link_size_class,
+    input logic      [BLOCK_ADDR_W-1:0]                   link_base,
+    input logic                                           link_use_reserve,
+    input logic                                           link_refill,
+    input logic      [     CLASS_W-1:0]                   link_refill_class,
+    input logic                                           link_ack,
+    input logic                                           link_granted,
+    input logic                                           link_from_reserve,
+    input logic      [BLOCK_ADDR_W-1:0]                   link_grant_base,
+    input logic                                           mem_req,
+    input logic                                           mem_we,
+    input logic      [      POOL_W-1:0]                   mem_pool,
+    input logic      [BLOCK_ADDR_W-1:0]                   mem_addr,
+    input link_t                                          mem_wdata,
+    input logic                                           mem_ack,
+    input logic                                           idle,
+    input logic      [       POOLS-1:0][ POOL_FREE_W-1:0] free_words,
+    input logic      [       POOLS-1:0][SIZE_CLASSES-1:0] reserve_valid,
+    input logic                                           defer_pop,
+    input defer_t                                         defer_head
 );
 
   localparam int unsigned POOL_SHIFT = 20;
@@ -35,7 +40,9 @@ module fhd_alloc_chk
   int unsigned     allocated   [POOLS];
   int unsigned     deferred    [POOLS];
   bit              in_use      [longint unsigned];
+  int unsigned     reserved    [POOLS];
   logic            balanced;
+  block_t          released;
 
   function automatic longint unsigned word_key(input logic [POOL_W-1:0] pool,
                                                input logic [BLOCK_ADDR_W-1:0] addr);
@@ -44,6 +51,8 @@ module fhd_alloc_chk
 
   // Track every word handed out, returned or waiting for release. The word map is an associative
   // array, which takes blocking updates only.
+  assign released = defer_head.block;
+
   /* verilator lint_off BLKSEQ */
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,27 +120,34 @@ module fhd_alloc_chk
       end
       if (defer_pop) begin
         assert (defer_cycles.size() != 0 && cycle - defer_cycles[0] >= 64'(FREE_DELAY))
-        else $error("block %0d:%0h released early", defer_head.pool, defer_head.base);
+        else $error("block %0d:%0h released early", released.pool, released.base);
+        assert (!defer_head.refill || !reserve_valid[released.pool][defer_head.refill_class])
+        else $error("reserve %0d:%0d refilled while whole", released.pool, defer_head.refill_class);
         if (defer_cycles.size() != 0) begin
           void'(defer_cycles.pop_front());
         end
-        for (int unsigned word = 0; word < 32'(class_size(defer_head.size_class)); word++) begin
-          in_use.delete(word_key(defer_head.pool, defer_head.base + BLOCK_ADDR_W'(word)));
+        for (int unsigned word = 0; word < 32'(class_size(released.size_class)); word++) begin
+          in_use.delete(word_key(released.pool, released.base + BLOCK_ADDR_W'(word)));
         end
-        deferred[defer_head.pool] <= deferred[defer_head.pool] - 32'(class_size(
-            defer_head.size_class
-        ));
+        deferred[released.pool] <= deferred[released.pool] - 32'(class_size(released.size_class));
       end
     end
   end
 
   /* verilator lint_on BLKSEQ */
 
-  // Free, allocated and deferred words fill every pool
+  // Free, allocated, deferred and reserve words fill every pool
   always_comb begin
     balanced = 1'b1;
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (32'(free_words[pool]) + allocated[pool] + deferred[pool] != POOL_ROWS[pool]) begin
+      reserved[pool] = 0;
+      for (int unsigned size_class = 0; size_class < SIZE_CLASSES; size_class++) begin
+        if (reserve_valid[pool][size_class]) begin
+          reserved[pool] += CLASS_SIZE[size_class];
+        end
+      end
+      if (32'(free_words[pool]) + allocated[pool] + deferred[pool] + reserved[pool]
+          != POOL_ROWS[pool]) begin
         balanced = 1'b0;
       end
     end
@@ -156,6 +172,18 @@ module fhd_alloc_chk
       32'(link_pool)
   ));
 
+  // The reserve serves deletes only, and a refill names a class the block can hold
+  a_reserve_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_req && link_ack && link_op == BLOCK_TAKE && link_from_reserve
+      |-> link_granted && link_use_reserve);
+
+  a_refill_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_req && link_op == BLOCK_DEFER && link_refill
+      |-> link_refill_class <= link_size_class
+      && !reserve_valid[link_pool][link_refill_class]);
+
   a_memory_held :
   assert property (@(posedge clk) disable iff (!rst_n) mem_req && !mem_ack |=> mem_req && $stable(
       {mem_we, mem_pool, mem_addr, mem_wdata}
@@ -173,8 +201,12 @@ bind fhd_alloc fhd_alloc_chk #(
     .link_pool(link.pool),
     .link_size_class(link.size_class),
     .link_base(link.base),
+    .link_use_reserve(link.use_reserve),
+    .link_refill(link.refill),
+    .link_refill_class(link.refill_class),
     .link_ack(link.ack),
     .link_granted(link.granted),
+    .link_from_reserve(link.from_reserve),
     .link_grant_base(link.grant_base),
     .mem_req(link.mem_req),
     .mem_we(link.mem_we),
@@ -184,6 +216,7 @@ bind fhd_alloc fhd_alloc_chk #(
     .mem_ack(link.mem_ack),
     .idle(state == S_IDLE),
     .free_words(free_words),
+    .reserve_valid(reserve_valid),
     .defer_pop(defer_pop),
     .defer_head(defer_head)
 );

@@ -3,29 +3,33 @@
 module fhd_rupd_chk
   import fhd_pkg::*;
   import fhd_alloc_pkg::*;
-#(
-    parameter int unsigned BANKS = POOLS + 1
-) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         cmd_valid,
-    input logic                                         cmd_ready,
-    input opcode_e                                      cmd_opcode,
-    input logic                                         done,
-    input status_e                                      status,
-    input logic                                         publish,
-    input logic                                         fence_open,
-    input logic    [       BANKS-1:0]                   own_req,
-    input logic    [       BANKS-1:0]                   own_we,
-    input logic    [BLOCK_ADDR_W-1:0]                   own_addr  [BANKS],
-    input logic    [      NODE_W-1:0]                   own_wdata [BANKS],
-    input logic    [       BANKS-1:0]                   own_ack,
-    input logic                                         publishing,
-    input logic    [       POOLS-1:0]                   need_mask,
-    input logic    [       POOLS-1:0]                   taken_mask,
-    input logic    [       POOLS-1:0][BLOCK_ADDR_W-1:0] block_base,
-    input logic    [      POOL_W-1:0]                   copy_pool,
-    input logic    [     CLASS_W-1:0]                   copy_class
+  import fhd_rupd_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           cmd_valid,
+    input logic                                           cmd_ready,
+    input opcode_e                                        cmd_opcode,
+    input logic                                           done,
+    input status_e                                        status,
+    input logic                                           publish,
+    input logic                                           fence_open,
+    input logic      [       BANKS-1:0]                   own_req,
+    input logic      [       BANKS-1:0]                   own_we,
+    input logic      [BLOCK_ADDR_W-1:0]                   own_addr          [BANKS],
+    input logic      [      NODE_W-1:0]                   own_wdata         [BANKS],
+    input logic      [       BANKS-1:0]                   own_ack,
+    input logic                                           publishing,
+    input logic      [       POOLS-1:0]                   need_mask,
+    input logic      [       POOLS-1:0]                   taken_mask,
+    input logic      [       POOLS-1:0][BLOCK_ADDR_W-1:0] block_base,
+    input logic      [      POOL_W-1:0]                   copy_pool,
+    input logic      [     CLASS_W-1:0]                   copy_class,
+    input logic                                           alloc_req,
+    input block_op_e                                      alloc_op,
+    input logic                                           alloc_ack,
+    input logic                                           alloc_granted,
+    input logic                                           alloc_from_reserve
 );
 
   logic    busy;
@@ -70,6 +74,21 @@ module fhd_rupd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       done && status == ST_NO_SPACE |-> opcode == OP_ROUTE_INSERT);
 
+  a_delete_never_no_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && opcode == OP_ROUTE_DELETE |-> status != ST_NO_SPACE);
+
+  // Only deletes draw on the reserve, and a delete is never refused a block
+  a_reserve_for_delete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_req && alloc_ack && alloc_op == BLOCK_TAKE && alloc_granted && alloc_from_reserve
+      |-> opcode == OP_ROUTE_DELETE);
+
+  a_delete_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && alloc_req && alloc_ack && alloc_op == BLOCK_TAKE && opcode == OP_ROUTE_DELETE
+      |-> alloc_granted);
+
   // One publishing write per successful command, none otherwise
   a_publish_in_fence :
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> fence_open && busy);
@@ -79,7 +98,7 @@ module fhd_rupd_chk
 
   a_publish_before_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && status == ST_OK && opcode != OP_ROUTE_DELETE |-> published || publish);
+      done && status == ST_OK |-> published || publish);
 
   a_quiet_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,5 +157,10 @@ bind fhd_rupd fhd_rupd_chk u_rupd_chk (
     .taken_mask(taken_mask),
     .block_base(block_base),
     .copy_pool(copy_pool),
-    .copy_class(copy_class)
+    .copy_class(copy_class),
+    .alloc_req(alloc.req),
+    .alloc_op(alloc.op),
+    .alloc_ack(alloc.ack),
+    .alloc_granted(alloc.granted),
+    .alloc_from_reserve(alloc.from_reserve)
 );

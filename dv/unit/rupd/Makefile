@@ -11,6 +11,7 @@ SHELL := /bin/bash
 COMMON := \
 	$(REPO)/rtl/fhd_pkg.sv \
 	$(REPO)/rtl/fhd_alloc_pkg.sv \
+	$(REPO)/rtl/fhd_rupd_pkg.sv \
 	$(REPO)/rtl/fhd_stat_if.sv \
 	$(REPO)/rtl/fhd_alloc_if.sv \
 	$(REPO)/rtl/fhd_alloc_defer.sv \
@@ -25,6 +26,9 @@ RUPD := \
 	$(REPO)/rtl/fhd_ram_sp.sv \
 	$(REPO)/rtl/fhd_bank.sv \
 	$(REPO)/rtl/fhd_rupd_port_mux.sv \
+	$(REPO)/rtl/fhd_rupd_ports.sv \
+	$(REPO)/rtl/fhd_rupd_walk.sv \
+	$(REPO)/rtl/fhd_rupd_copy.sv \
 	$(REPO)/rtl/fhd_rupd.sv \
 	$(REPO)/rtl/chk/fhd_rupd_chk.sv \
 	$(CURDIR)/fhd_rupd_tb.sv
@@ -43,7 +47,7 @@ RUN_FLAGS := +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Run both benches, then add up their closing lines
 run: build
-	@echo "rupd unit: inserts and replaces into full pools, then small pools, seed $(SEED)"
+	@echo "rupd unit: inserts, replaces and deletes into full pools, then small pools, seed $(SEED)"
 	-@cd $(BUILD) && ./rupd/Vfhd_rupd_tb $(RUN_FLAGS) +commands=$(COMMANDS) 2>&1 | tee rupd.log
 	@echo "alloc unit: random block operations, seed $(SEED)"
 	-@cd $(BUILD) && ./alloc/Vfhd_alloc_tb $(RUN_FLAGS) +operations=$(OPERATIONS) 2>&1 | tee alloc.log

@@ -12,7 +12,21 @@ module fhd_rupd_bench
     output int unsigned failed
 );
 
-  localparam int unsigned SMALL_ROWS[POOLS] = '{4, 16, 16, 16, 24, 24, 24, 8, 8, 8, 8, 48};
+  // Small pools hold their delete reserve (352 node words, 663 result words) and a little more
+  localparam int unsigned SMALL_ROWS[POOLS] = '{
+      4,
+      368,
+      368,
+      368,
+      400,
+      400,
+      376,
+      360,
+      360,
+      360,
+      360,
+      1000
+  };
   localparam int unsigned TB_POOL_ROWS[POOLS] = SMALL_POOLS ? SMALL_ROWS : POOL_ROWS_DEFAULT;
 
   typedef struct {
@@ -148,6 +162,8 @@ module fhd_rupd_bench
   int unsigned slowest = 0;
 
   int unsigned grants = 0;
+  int unsigned reserve_grants = 0;
+  int unsigned deletes = 0;
   int unsigned refusals = 0;
   int unsigned pops = 0;
   int unsigned pushes = 0;
@@ -162,6 +178,9 @@ module fhd_rupd_bench
     if (alloc_link.req && alloc_link.ack && alloc_link.op == BLOCK_TAKE) begin
       if (alloc_link.granted) begin
         grants <= grants + 1;
+        if (alloc_link.from_reserve) begin
+          reserve_grants <= reserve_grants + 1;
+        end
       end else begin
         refusals <= refusals + 1;
       end
@@ -204,6 +223,20 @@ module fhd_rupd_bench
       end
     end
     return result;
+  endfunction
+
+  // Delete reserve of a pool: one block of every class its arrays can take
+  function automatic int unsigned model_reserve(input int unsigned pool);
+    int unsigned words = 0;
+    if (pool == 0) begin
+      return 0;
+    end
+    foreach (CLASS_SIZE[size_class]) begin
+      if (pool == POOL_RESULT || CLASS_SIZE[size_class] <= 66) begin
+        words += CLASS_SIZE[size_class];
+      end
+    end
+    return words;
   endfunction
 
   function automatic bit covers(input route_t route, input logic [VRF_W-1:0] vrf,
@@ -418,7 +451,7 @@ module fhd_rupd_bench
         ));
     check(published == ((expected == ST_OK) ? 1 : 0), $sformatf(
           "%s: %0d publishing writes", what, published));
-    if (opcode == OP_ROUTE_INSERT && expected == ST_OK) begin
+    if (opcode != OP_ROUTE_REPLACE && expected == ST_OK) begin
       busy_cycles += cycles;
       timed_commands++;
       if (cycles > slowest) begin
@@ -465,6 +498,50 @@ module fhd_rupd_bench
         slowest = cycles;
       end
     end
+  endtask
+
+  // Delete a route, or expect NOT_FOUND when the model does not hold it
+  task automatic delete_route(input route_t route);
+    route_t stored;
+    int index;
+    stored = route;
+    stored.addr = mask_addr(route.family, route.length, route.addr);
+    index = find_route(stored);
+    if (index >= 0) begin
+      run_command(
+          OP_ROUTE_DELETE, route, ST_OK, $sformatf(
+          "delete vrf %0d family %0d /%0d %h", route.vrf, route.family, route.length, route.addr));
+      routes.delete(index);
+      deletes++;
+    end else begin
+      run_command(OP_ROUTE_DELETE, route, ST_NOT_FOUND, $sformatf(
+                  "delete absent vrf %0d family %0d /%0d %h",
+                  route.vrf,
+                  route.family,
+                  route.length,
+                  route.addr
+                  ));
+    end
+  endtask
+
+  // Delete every model route of a VRF and family in random order, checking lookups as it goes
+  task automatic delete_all(input logic [VRF_W-1:0] vrf, input family_e family,
+                            input int unsigned check_every);
+    route_t doomed[$];
+    foreach (routes[index]) begin
+      if (routes[index].vrf == vrf && routes[index].family == family) begin
+        doomed.push_back(routes[index]);
+      end
+    end
+    doomed.shuffle();
+    foreach (doomed[index]) begin
+      delete_route(doomed[index]);
+      if ((index + 1) % check_every == 0) begin
+        check_all(1);
+      end
+    end
+    check_lookup(vrf, family, '0);
+    check_lookup(vrf, family, ~'0);
   endtask
 
   task automatic replace(input route_t route);
@@ -525,15 +602,19 @@ module fhd_rupd_bench
       end
     end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      check(stat.pool_free[pool] + live[pool] == TB_POOL_ROWS[pool], $sformatf(
-            "pool %0d: %0d free and %0d reachable of %0d words",
+      check(stat.pool_free[pool] + live[pool] + model_reserve(pool) == TB_POOL_ROWS[pool],
+            $sformatf(
+            "pool %0d: %0d free, %0d reachable and %0d reserve of %0d words",
             pool,
             stat.pool_free[pool],
             live[pool],
+            model_reserve(
+                pool
+            ),
             TB_POOL_ROWS[pool]
             ));
-      $display("pool %0d: %0d free, %0d reachable, %0d words", pool, stat.pool_free[pool],
-               live[pool], TB_POOL_ROWS[pool]);
+      $display("pool %0d: %0d free, %0d reachable, %0d reserve, %0d words", pool,
+               stat.pool_free[pool], live[pool], model_reserve(pool), TB_POOL_ROWS[pool]);
     end
   endtask
 
@@ -607,7 +688,7 @@ module fhd_rupd_bench
   endfunction
 
   task automatic report_progress(input string phase_name);
-    $display("%s: %0d routes, %0d passed, %0d failed, mean insert %0d cycles, slowest %0d",
+    $display("%s: %0d routes, %0d passed, %0d failed, mean update %0d cycles, slowest %0d",
              phase_name, routes.size(), passed, failed,
              (timed_commands != 0) ? busy_cycles / timed_commands : 0, slowest);
   endtask
@@ -640,8 +721,6 @@ module fhd_rupd_bench
     replace(make_route(10'd5, FAMILY_V6, 65, ~addr));
     replace(make_route(10'd6, FAMILY_V6, 0, '0));
     replace(make_route(10'd5, FAMILY_V4, 31, {96'b0, 32'h0a00_0000}));
-    run_command(OP_ROUTE_DELETE, make_route(10'd5, FAMILY_V4, 24, {96'b0, 32'hc0a8_8137}),
-                ST_NOT_FOUND, "delete");
     check_all(4);
     report_progress("directed commands");
 
@@ -661,6 +740,134 @@ module fhd_rupd_bench
     end
     check_all(2);
     report_progress("directed full nodes");
+  endtask
+
+  // Expect NOT_FOUND for a route that the model does not hold
+  task automatic delete_absent(input route_t route, input string what);
+    route_t stored;
+    stored = route;
+    stored.addr = mask_addr(route.family, route.length, route.addr);
+    check(find_route(stored) < 0, $sformatf("%s: route is absent from the model", what));
+    run_command(OP_ROUTE_DELETE, route, ST_NOT_FOUND, what);
+  endtask
+
+  // Directed deletes, down to empty nodes and empty VRFs
+  task automatic delete_tests();
+    logic [ADDR_W-1:0] addr;
+    $display("delete: absent routes");
+    delete_absent(make_route(10'd900, FAMILY_V6, 48, 128'h2001_0db8_0001 << 80), "no root");
+    delete_absent(make_route(10'd5, FAMILY_V4, 24, {96'b0, 32'h0a0b_0c00}), "walk ends early");
+    delete_absent(make_route(10'd5, FAMILY_V4, 24, {96'b0, 32'hc0a8_8237}), "bit clear");
+    delete_absent(
+        make_route(
+        10'd5, FAMILY_V6, 66, 128'h2001_0db8_85a3_1234_fedc_ba98_7654_3210 ^ (128'h2 << 62)),
+        "/66 bit clear");
+    delete_absent(make_route(10'd5, FAMILY_V6, 64, 128'h2001_0db8_85a3_1235 << 64),
+                  "level 10 walk ends early");
+    check_all(2);
+    report_progress("delete absent");
+
+    $display("delete: last prefix of a node that keeps its children");
+    insert(make_route(10'd11, FAMILY_V4, 16, {96'b0, 32'h0a14_0000}), 1'b0);
+    insert(make_route(10'd11, FAMILY_V4, 24, {96'b0, 32'h0a14_1e00}), 1'b0);
+    insert(make_route(10'd11, FAMILY_V4, 28, {96'b0, 32'h0a14_1e10}), 1'b0);
+    delete_route(make_route(10'd11, FAMILY_V4, 16, {96'b0, 32'h0a14_0000}));
+    check_all(4);
+    delete_route(make_route(10'd11, FAMILY_V4, 28, {96'b0, 32'h0a14_1e10}));
+    check_all(4);
+    insert(make_route(10'd11, FAMILY_V4, 16, {96'b0, 32'h0a14_0000}), 1'b0);
+    delete_route(make_route(10'd11, FAMILY_V4, 24, {96'b0, 32'h0a14_1e00}));
+    check_all(4);
+    report_progress("delete node prefixes");
+
+    $display("delete: last route of a VRF, then insert again");
+    addr = 128'h2001_0db8_00aa_bb00 << 64;
+    insert(make_route(10'd12, FAMILY_V6, 48, addr), 1'b0);
+    delete_route(make_route(10'd12, FAMILY_V6, 48, addr));
+    check_lookup(10'd12, FAMILY_V6, addr);
+    check(!u_root.u_ram.mem[{FAMILY_V6, 10'd12}][ROOT_W-1], "VRF 12 root cleared");
+    insert(make_route(10'd12, FAMILY_V6, 66, addr), 1'b0);
+    delete_route(make_route(10'd11, FAMILY_V4, 16, {96'b0, 32'h0a14_0000}));
+    check(!u_root.u_ram.mem[{FAMILY_V4, 10'd11}][ROOT_W-1], "VRF 11 root cleared");
+    check_all(4);
+    report_progress("delete VRF");
+
+    $display("delete: a 127-entry level-10 array down to empty");
+    delete_all(10'd7, FAMILY_V6, 8);
+    report_progress("delete level 10");
+    $display("delete: a 64-node child array down to empty");
+    delete_all(10'd8, FAMILY_V4, 8);
+    report_progress("delete children");
+    $display("delete: every length on one address");
+    delete_all(10'd5, FAMILY_V4, 4);
+    delete_all(10'd5, FAMILY_V6, 8);
+    check_all(2);
+    report_progress("delete lengths");
+  endtask
+
+  // Flap one route in a node of seven and watch for words leaking out of the bump region
+  task automatic flap_test(input int unsigned flaps);
+    route_t extra;
+    int unsigned start_free[POOLS];
+    int unsigned start_bump;
+    $display("flap: insert and delete one route %0d times in a 7-route node", flaps);
+    for (int unsigned index = 0; index < 7; index++) begin
+      insert(make_route(10'd13, FAMILY_V4, 24, {96'b0, 32'h0a1e_0000 | (32'(index) << 8)}), 1'b0);
+    end
+    repeat (200) @(posedge clk);
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      start_free[pool] = stat.pool_free[pool];
+    end
+    start_bump = u_alloc.bump[POOL_RESULT];
+    for (int unsigned count = 1; count <= flaps; count++) begin
+      extra = make_route(10'd13, FAMILY_V4, 24, {96'b0, 32'h0a1e_0700});
+      insert(extra, 1'b0);
+      if (count % 100 == 0) begin
+        check_lookup(10'd13, FAMILY_V4, {96'b0, 32'h0a1e_0701});
+      end
+      delete_route(extra);
+      if (count % 500 == 0) begin
+        check_all(1);
+        report_progress($sformatf("flap %0d", count));
+      end
+    end
+    repeat (200) @(posedge clk);
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      check(stat.pool_free[pool] == start_free[pool], $sformatf(
+            "flap: pool %0d has %0d free words, %0d before",
+            pool,
+            stat.pool_free[pool],
+            start_free[pool]
+            ));
+    end
+    // One block of each class may come from the bump region while the lists warm up
+    check(
+        u_alloc.bump[POOL_RESULT] <= start_bump + 15, $sformatf(
+        "flap: %0d result words taken from the bump region", u_alloc.bump[POOL_RESULT] - start_bump
+        ));
+    $display("flap: %0d bump words used, pool 11 at %0d free words",
+             u_alloc.bump[POOL_RESULT] - start_bump, stat.pool_free[POOL_RESULT]);
+  endtask
+
+  // Full level-0 pool: a VRF's last route is deleted and a new VRF inserted at once
+  task automatic root_reuse_test();
+    logic [ADDR_W-1:0] addr;
+    $display("level 0: fill the roots, delete a VRF's last route, insert a new VRF at once");
+    addr = 128'h2001_0db8_0042 << 80;
+    for (int unsigned vrf = 20; vrf < 20 + TB_POOL_ROWS[0]; vrf++) begin
+      insert(make_route(VRF_W'(vrf), FAMILY_V6, 48, addr), 1'b0);
+    end
+    run_command(OP_ROUTE_INSERT, make_route(10'd30, FAMILY_V6, 48, addr), ST_NO_SPACE,
+                "insert with every root in use");
+    delete_route(make_route(10'd20, FAMILY_V6, 48, addr));
+    insert(make_route(10'd30, FAMILY_V6, 48, addr), 1'b0);
+    check_all(2);
+    for (int unsigned vrf = 21; vrf < 20 + TB_POOL_ROWS[0]; vrf++) begin
+      delete_route(make_route(VRF_W'(vrf), FAMILY_V6, 48, addr));
+    end
+    delete_route(make_route(10'd30, FAMILY_V6, 48, addr));
+    check_all(2);
+    report_progress("level 0");
   endtask
 
   task automatic sweep_roots();
@@ -687,8 +894,8 @@ module fhd_rupd_bench
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
-        check(stat.pool_free[pool] == POOL_FREE_W'(TB_POOL_ROWS[pool]), $sformatf(
-              "pool %0d: %0d words free after reset", pool, stat.pool_free[pool]));
+        check(stat.pool_free[pool] == POOL_FREE_W'(TB_POOL_ROWS[pool] - model_reserve(pool)),
+              $sformatf("pool %0d: %0d words free after reset", pool, stat.pool_free[pool]));
       end
       check(route_cmd.ready && !route_cmd.done, "engine idle after reset");
       routes.delete();
@@ -726,16 +933,24 @@ module fhd_rupd_bench
 
     if (!SMALL_POOLS) begin
       directed_tests();
-      $display("random: %0d commands over 4 VRFs", commands);
+      delete_tests();
+      flap_test(2000);
+      $display("random: %0d inserts, replaces and deletes over 4 VRFs", commands);
       for (int unsigned count = 1; count <= commands; count++) begin
         route_t route;
+        int unsigned pick;
         route = random_route(4);
-        if ($urandom_range(9, 0) == 0) begin
-          if (routes.size() != 0 && $urandom_range(1, 0) == 0) begin
+        pick  = $urandom_range(9, 0);
+        if (pick < 3) begin
+          if (routes.size() != 0 && $urandom_range(3, 0) != 0) begin
             route = routes[$urandom_range(routes.size()-1, 0)];
             route.next_hop = NEXT_HOP_W'($urandom);
           end
-          replace(route);
+          if (pick == 0) begin
+            replace(route);
+          end else begin
+            delete_route(route);
+          end
         end else begin
           insert(route, 1'b0);
         end
@@ -752,6 +967,7 @@ module fhd_rupd_bench
       report_progress("random final");
       reset_tests();
     end else begin
+      root_reuse_test();
       $display("small pools: inserts until NO_SPACE, tables checked after each");
       for (int unsigned count = 1; count <= 600; count++) begin
         insert(crowded_route(), 1'b1);
@@ -761,6 +977,12 @@ module fhd_rupd_bench
       end
       check_all(2);
       report_progress("small pools");
+      $display("small pools: every route deleted, %0d refused inserts before", refusals);
+      delete_all(10'd0, FAMILY_V4, 10);
+      delete_all(10'd1, FAMILY_V4, 10);
+      check(routes.size() == 0, $sformatf("%0d routes left", routes.size()));
+      report_progress("small pools deleted");
+      $display("small pools: %0d deletes, %0d blocks from the reserve", deletes, reserve_grants);
     end
 
     // Let deferred blocks drain so the pool counts settle
