@@ -1,0 +1,442 @@
+// Reference model
+
+typedef struct {
+  bit         v6;
+  bit [9:0]   vrf;
+  int         length;
+  bit [127:0] prefix;
+  bit [19:0]  next_hop;
+  int         born;
+  int         died;
+} route_entry;
+
+typedef struct {
+  bit [9:0]   vrf;
+  bit [127:0] addr;
+  bit [19:0]  next_hop;
+  int         born;
+  int         died;
+} host_entry;
+
+typedef struct {
+  acl_rule rule;
+  int      born;
+  int      died;
+} rule_entry;
+
+typedef struct {
+  int      version;
+  bit      configured;
+  bit      v6;
+  acl_mask mask;
+} tuple_state;
+
+typedef struct {
+  int        version;
+  bit        dport;
+  bit [15:0] low;
+  bit [15:0] high;
+} range_state;
+
+localparam int Forever = 32'h7fff_ffff;
+
+class fhd_model;
+  // Versioned tables, version n is the state after command n
+  route_entry routes[int][$];
+  host_entry hosts[int][$];
+  rule_entry rules[$];
+  tuple_state tuple_history[TupleCount][$];
+  range_state range_history[RangeCount][$];
+  bit changed[$];
+  int version;
+
+  // Occupancy after the latest version
+  int routes_v4;
+  int routes_v6;
+  int host_routes;
+  int acl_rules;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    tuple_state empty_tuple;
+    range_state empty_range;
+    routes.delete();
+    hosts.delete();
+    rules.delete();
+    changed.delete();
+    changed.push_back(1'b0);
+    version = 0;
+    routes_v4 = 0;
+    routes_v6 = 0;
+    host_routes = 0;
+    acl_rules = 0;
+    empty_tuple = '{default: 0};
+    empty_range = '{default: 0};
+    for (int t = 0; t < TupleCount; t++) begin
+      tuple_history[t].delete();
+      tuple_history[t].push_back(empty_tuple);
+    end
+    for (int i = 0; i < RangeCount; i++) begin
+      range_history[i].delete();
+      range_history[i].push_back(empty_range);
+    end
+  endfunction
+
+  // Address helpers
+  static function bit [127:0] prefix_mask(bit v6, int length);
+    bit [127:0] m;
+    if (length <= 0) return '0;
+    if (v6) begin
+      m = '1;
+      return m << (128 - length);
+    end
+    m = '0;
+    m[31:0] = 32'hffff_ffff << (32 - length);
+    return m;
+  endfunction
+
+  static function bit [127:0] family_addr(bit v6, bit [127:0] addr);
+    return v6 ? addr : {96'h0, addr[31:0]};
+  endfunction
+
+  static function int route_key(bit v6, bit [9:0] vrf);
+    return (v6 ? 1024 : 0) + int'(vrf);
+  endfunction
+
+  static function bit alive(int born, int died, int at);
+    return born <= at && at < died;
+  endfunction
+
+  // Mask a rule key with a tuple mask
+  static function acl_rule mask_rule(acl_rule r, acl_mask m, bit v6);
+    acl_rule masked = r;
+    masked.vrf   = r.vrf & m.vrf;
+    masked.src   = family_addr(v6, r.src & m.src);
+    masked.dst   = family_addr(v6, r.dst & m.dst);
+    masked.proto = r.proto & m.proto;
+    masked.sport = r.sport & m.sport;
+    masked.dport = r.dport & m.dport;
+    masked.dscp  = r.dscp & m.dscp;
+    if (!masked.range0_used) masked.range0_index = '0;
+    if (!masked.range1_used) masked.range1_index = '0;
+    return masked;
+  endfunction
+
+  static function bit same_identity(acl_rule a, acl_rule b);
+    return a.tuple == b.tuple && a.vrf == b.vrf && a.src == b.src && a.dst == b.dst &&
+        a.proto == b.proto && a.sport == b.sport && a.dport == b.dport && a.dscp == b.dscp &&
+        {a.range0_used, a.range0_index} == {b.range0_used, b.range0_index} &&
+        {a.range1_used, a.range1_index} == {b.range1_used, b.range1_index};
+  endfunction
+
+  // Versioned state of tuples and range checkers
+  function tuple_state tuple_at(int t, int at);
+    for (int i = tuple_history[t].size() - 1; i >= 0; i--)
+    if (tuple_history[t][i].version <= at) return tuple_history[t][i];
+    return tuple_history[t][0];
+  endfunction
+
+  function range_state range_at(int index, int at);
+    for (int i = range_history[index].size() - 1; i >= 0; i--)
+    if (range_history[index][i].version <= at) return range_history[index][i];
+    return range_history[index][0];
+  endfunction
+
+  // Find live entries in the latest version
+  function int find_route(bit v6, bit [9:0] vrf, int length, bit [127:0] addr);
+    int key = route_key(v6, vrf);
+    bit [127:0] prefix = addr & prefix_mask(v6, length);
+    if (!routes.exists(key)) return -1;
+    foreach (routes[key][i])
+    if (routes[key][i].died == Forever && routes[key][i].length == length &&
+        routes[key][i].prefix == prefix)
+      return i;
+    return -1;
+  endfunction
+
+  function int find_host(bit [9:0] vrf, bit [127:0] addr);
+    if (!hosts.exists(int'(vrf))) return -1;
+    foreach (hosts[int'(vrf)][i])
+    if (hosts[int'(vrf)][i].died == Forever && hosts[int'(vrf)][i].addr == addr) return i;
+    return -1;
+  endfunction
+
+  function int find_rule(acl_rule masked);
+    foreach (rules[i])
+    if (rules[i].died == Forever && same_identity(rules[i].rule, masked)) return i;
+    return -1;
+  endfunction
+
+  function bit tuple_has_rule(int t);
+    foreach (rules[i]) if (rules[i].died == Forever && rules[i].rule.tuple == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit tuple_is_partner(int t);
+    tuple_state partner;
+    if (t % 2 == 0) return 1'b0;
+    partner = tuple_at(t - 1, version);
+    return partner.configured && partner.v6;
+  endfunction
+
+  function int acl_tuple_status(acl_rule r);
+    tuple_state state = tuple_at(r.tuple, version);
+    if (tuple_is_partner(r.tuple)) return StatusBadTuple;
+    if (!state.configured || state.v6 != r.v6) return StatusBadTuple;
+    return StatusOk;
+  endfunction
+
+  function acl_rule stored_rule(acl_rule r);
+    tuple_state state = tuple_at(r.tuple, version);
+    return mask_rule(r, state.mask, state.v6);
+  endfunction
+
+  // Predict the status of a command against the latest version
+  function int predict(fhd_command c);
+    int status;
+    if (!c.known_opcode()) return StatusBadOpcode;
+    if (!c.well_formed()) return StatusBadLength;
+    case (c.opcode)
+      OpNop: return StatusOk;
+      OpRouteInsert, OpRouteReplace, OpRouteDelete: begin
+        if (c.prefix_length > (c.v6 ? MaxLenV6 : MaxLenV4)) return StatusBadLength;
+        if (find_route(c.v6, c.vrf, c.prefix_length, c.addr) >= 0)
+          return (c.opcode == OpRouteInsert) ? StatusExists : StatusOk;
+        return (c.opcode == OpRouteInsert) ? StatusOk : StatusNotFound;
+      end
+      OpHostInsert, OpHostReplace, OpHostDelete: begin
+        if (find_host(c.vrf, c.addr) >= 0)
+          return (c.opcode == OpHostInsert) ? StatusExists : StatusOk;
+        return (c.opcode == OpHostInsert) ? StatusOk : StatusNotFound;
+      end
+      OpAclInsert, OpAclDelete: begin
+        status = acl_tuple_status(c.rule);
+        if (status != StatusOk) return status;
+        if (find_rule(stored_rule(c.rule)) >= 0)
+          return (c.opcode == OpAclInsert) ? StatusExists : StatusOk;
+        return (c.opcode == OpAclInsert) ? StatusOk : StatusNotFound;
+      end
+      OpTupleMask: begin
+        if (c.enable && c.v6 && (c.tuple % 2 == 1)) return StatusBadTuple;
+        if (tuple_is_partner(c.tuple)) return StatusBadTuple;
+        if (tuple_has_rule(c.tuple)) return StatusTupleBusy;
+        if (c.enable && c.v6) begin
+          tuple_state partner = tuple_at(c.tuple + 1, version);
+          if (partner.configured || tuple_has_rule(c.tuple + 1)) return StatusTupleBusy;
+        end
+        return StatusOk;
+      end
+      OpRangeWrite: return StatusOk;
+      default: return StatusBadOpcode;
+    endcase
+  endfunction
+
+  // Statuses that are allowed in place of OK
+  static function bit capacity_status(fhd_command c, int status);
+    if (c.opcode == OpRouteInsert) return status == StatusNoSpace;
+    if (c.opcode == OpHostInsert || c.opcode == OpAclInsert) return status == StatusTableFull;
+    return 1'b0;
+  endfunction
+
+  // Apply a command as the next version; only OK changes a table
+  function void apply(fhd_command c, int status);
+    int key;
+    int found;
+    version++;
+    changed.push_back(status == StatusOk && c.opcode != OpNop);
+    if (status != StatusOk) return;
+    case (c.opcode)
+      OpRouteInsert, OpRouteReplace, OpRouteDelete: begin
+        route_entry entry;
+        key   = route_key(c.v6, c.vrf);
+        found = find_route(c.v6, c.vrf, c.prefix_length, c.addr);
+        if (found >= 0) routes[key][found].died = version;
+        if (c.opcode != OpRouteDelete) begin
+          entry.v6 = c.v6;
+          entry.vrf = c.vrf;
+          entry.length = c.prefix_length;
+          entry.prefix = family_addr(c.v6, c.addr) & prefix_mask(c.v6, c.prefix_length);
+          entry.next_hop = c.next_hop;
+          entry.born = version;
+          entry.died = Forever;
+          routes[key].push_back(entry);
+        end
+        if (c.opcode == OpRouteInsert) begin
+          if (c.v6) routes_v6++;
+          else routes_v4++;
+        end
+        if (c.opcode == OpRouteDelete) begin
+          if (c.v6) routes_v6--;
+          else routes_v4--;
+        end
+      end
+      OpHostInsert, OpHostReplace, OpHostDelete: begin
+        host_entry entry;
+        found = find_host(c.vrf, c.addr);
+        if (found >= 0) hosts[int'(c.vrf)][found].died = version;
+        if (c.opcode != OpHostDelete) begin
+          entry.vrf = c.vrf;
+          entry.addr = c.addr;
+          entry.next_hop = c.next_hop;
+          entry.born = version;
+          entry.died = Forever;
+          hosts[int'(c.vrf)].push_back(entry);
+        end
+        if (c.opcode == OpHostInsert) host_routes++;
+        if (c.opcode == OpHostDelete) host_routes--;
+      end
+      OpAclInsert: begin
+        rule_entry entry;
+        entry.rule = stored_rule(c.rule);
+        entry.born = version;
+        entry.died = Forever;
+        rules.push_back(entry);
+        acl_rules++;
+      end
+      OpAclDelete: begin
+        found = find_rule(stored_rule(c.rule));
+        if (found >= 0) rules[found].died = version;
+        acl_rules--;
+      end
+      OpTupleMask: begin
+        tuple_state state;
+        state.version = version;
+        state.configured = c.enable;
+        state.v6 = c.enable ? c.v6 : 1'b0;
+        state.mask = c.enable ? c.mask : '{default: 0};
+        tuple_history[c.tuple].push_back(state);
+      end
+      OpRangeWrite: begin
+        range_state state;
+        state.version = version;
+        state.dport = c.range_dport;
+        state.low = c.range_low;
+        state.high = c.range_high;
+        range_history[c.range_index].push_back(state);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Route result: host route first, then the longest covering prefix
+  function void lookup_route(key_item k, int at, ref result_item r);
+    int best_length = -1;
+    int key = route_key(k.v6, k.vrf);
+    bit [127:0] dst = family_addr(k.v6, k.dst);
+    int vrf = int'(k.vrf);
+    if (k.v6 && hosts.exists(vrf)) begin
+      foreach (hosts[vrf][i]) begin
+        if (alive(hosts[vrf][i].born, hosts[vrf][i].died, at) && hosts[vrf][i].addr == k.dst) begin
+          r.route_hit = 1'b1;
+          r.host_hit  = 1'b1;
+          r.next_hop  = hosts[vrf][i].next_hop;
+          return;
+        end
+      end
+    end
+    if (!routes.exists(key)) return;
+    foreach (routes[key][i]) begin
+      if (!alive(routes[key][i].born, routes[key][i].died, at)) continue;
+      if (routes[key][i].length <= best_length) continue;
+      if ((dst & prefix_mask(k.v6, routes[key][i].length)) != routes[key][i].prefix) continue;
+      best_length = routes[key][i].length;
+      r.route_hit = 1'b1;
+      r.next_hop  = routes[key][i].next_hop;
+    end
+  endfunction
+
+  static function bit range_hit(range_state state, key_item k);
+    bit [15:0] port = state.dport ? k.dport : k.sport;
+    return state.low <= port && port <= state.high;
+  endfunction
+
+  // ACL result: linear priority scan, ties to the lower rule ID
+  function void lookup_acl(key_item k, int at, ref result_item r, ref bit [7:0] actions[$]);
+    bit usable[TupleCount];
+    acl_rule masked[TupleCount];
+    acl_rule key_rule;
+    bit hits[RangeCount];
+    bit found = 1'b0;
+    bit [15:0] best_priority;
+    bit [13:0] best_id;
+
+    // Mask the key once per tuple
+    key_rule.vrf   = k.vrf;
+    key_rule.src   = k.src;
+    key_rule.dst   = k.dst;
+    key_rule.proto = k.proto;
+    key_rule.sport = k.sport;
+    key_rule.dport = k.dport;
+    key_rule.dscp  = k.dscp;
+    for (int t = 0; t < TupleCount; t++) begin
+      tuple_state state = tuple_at(t, at);
+      usable[t] = state.configured && state.v6 == k.v6;
+      masked[t] = mask_rule(key_rule, state.mask, state.v6);
+    end
+    for (int i = 0; i < RangeCount; i++) hits[i] = range_hit(range_at(i, at), k);
+
+    foreach (rules[i]) begin
+      int t;
+      if (!alive(rules[i].born, rules[i].died, at)) continue;
+      t = rules[i].rule.tuple;
+      if (!usable[t]) continue;
+      if (rules[i].rule.range0_used && !hits[rules[i].rule.range0_index]) continue;
+      if (rules[i].rule.range1_used && !hits[rules[i].rule.range1_index]) continue;
+      if (masked[t].vrf != rules[i].rule.vrf || masked[t].src != rules[i].rule.src ||
+          masked[t].dst != rules[i].rule.dst || masked[t].proto != rules[i].rule.proto ||
+          masked[t].sport != rules[i].rule.sport || masked[t].dport != rules[i].rule.dport ||
+          masked[t].dscp != rules[i].rule.dscp)
+        continue;
+      if (found && (rules[i].rule.rule_priority < best_priority ||
+                    (rules[i].rule.rule_priority == best_priority &&
+                     rules[i].rule.rule_id > best_id)))
+        continue;
+      if (found && rules[i].rule.rule_priority == best_priority &&
+          rules[i].rule.rule_id == best_id) begin
+        actions.push_back(rules[i].rule.action);
+        continue;
+      end
+      found = 1'b1;
+      best_priority = rules[i].rule.rule_priority;
+      best_id = rules[i].rule.rule_id;
+      actions.delete();
+      actions.push_back(rules[i].rule.action);
+    end
+    if (found) begin
+      r.acl_hit = 1'b1;
+      r.action  = actions[0];
+      r.rule_id = best_id;
+    end
+  endfunction
+
+  // Whole result at one version; actions lists every action a tie allows
+  function result_item lookup(key_item k, int at, ref bit [7:0] actions[$]);
+    result_item r = '{default: 0};
+    r.tag = k.tag;
+    actions.delete();
+    lookup_route(k, at, r);
+    lookup_acl(k, at, r, actions);
+    return r;
+  endfunction
+
+  // Live entries for the key generator
+  function void live_routes(ref route_entry list[$]);
+    list.delete();
+    foreach (routes[key])
+    foreach (routes[key][i]) if (routes[key][i].died == Forever) list.push_back(routes[key][i]);
+  endfunction
+
+  function void live_hosts(ref host_entry list[$]);
+    list.delete();
+    foreach (hosts[vrf])
+    foreach (hosts[vrf][i]) if (hosts[vrf][i].died == Forever) list.push_back(hosts[vrf][i]);
+  endfunction
+
+  function void live_rules(ref acl_rule list[$]);
+    list.delete();
+    foreach (rules[i]) if (rules[i].died == Forever) list.push_back(rules[i].rule);
+  endfunction
+endclass

@@ -1,0 +1,27 @@
+// Test selection
+
+function automatic fhd_test_base fhd_test_create(string name);
+  case (name)
+    "smoke": begin
+      fhd_test_smoke test = new();
+      return test;
+    end
+    "random": begin
+      fhd_test_random test = new();
+      return test;
+    end
+    "linerate": begin
+      fhd_test_linerate test = new();
+      return test;
+    end
+    "registers": begin
+      fhd_test_registers test = new();
+      return test;
+    end
+    "acl_fill": begin
+      fhd_test_acl_fill test = new();
+      return test;
+    end
+    default: return fhd_directed_create(name);
+  endcase
+endfunction

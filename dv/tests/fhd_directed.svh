@@ -1,0 +1,46 @@
+// Directed tests
+
+`include "dv/tests/fhd_directed_base.svh"
+`include "dv/tests/fhd_directed_routes.svh"
+`include "dv/tests/fhd_directed_acl.svh"
+`include "dv/tests/fhd_directed_refusals.svh"
+`include "dv/tests/fhd_directed_flow.svh"
+`include "dv/tests/fhd_directed_full.svh"
+
+function automatic fhd_test_base fhd_directed_create(string name);
+  case (name)
+    "boundary_routes": begin
+      fhd_test_boundary_routes test = new();
+      return test;
+    end
+    "host_vs_prefix": begin
+      fhd_test_host_vs_prefix test = new();
+      return test;
+    end
+    "acl_ranges": begin
+      fhd_test_acl_ranges test = new();
+      return test;
+    end
+    "tuple_rules": begin
+      fhd_test_tuple_rules test = new();
+      return test;
+    end
+    "refusals": begin
+      fhd_test_refusals test = new();
+      return test;
+    end
+    "backpressure": begin
+      fhd_test_backpressure test = new();
+      return test;
+    end
+    "host_full": begin
+      fhd_test_host_full test = new();
+      return test;
+    end
+    "reset_traffic": begin
+      fhd_test_reset_traffic test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
