@@ -11,7 +11,7 @@ FAKERAM_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
                 $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                       --x-assign unique --x-initial unique -O2 -j $(JOBS)
+                       --x-assign unique --x-initial unique -O2 -j $(JOBS) --timescale 1ns/1ps
 
 export TMPDIR := /tmp
 
