@@ -81,10 +81,6 @@ package fhd_pkg;
   localparam int unsigned EXT_BITMAP_W = 64;
   localparam int unsigned CHILD_BASE_W = 16;
   localparam int unsigned RESULT_BASE_W = 19;
-  // Kept for the delete path and the cuckoo move count, which not every build uses
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned MAX_RESULT_ARRAY = 127;
-  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned MAX_CHILD_ARRAY = 64;
 
   typedef struct packed {
@@ -355,10 +351,8 @@ package fhd_pkg;
 
   // Completion detail bits, info[31:16]
   localparam int unsigned DETAIL_STASH = 0;
-  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned DETAIL_MOVES_LSB = 1;
   localparam int unsigned DETAIL_MOVES_W = 6;
-  /* verilator lint_on UNUSEDPARAM */
 
   // Register map, byte addresses
   localparam int unsigned REG_ADDR_W = 12;
