@@ -19,5 +19,8 @@ package fhd_tb_pkg;
   `include "dv/tests/fhd_test_registers.svh"
   `include "dv/tests/fhd_test_acl_fill.svh"
   `include "dv/tests/fhd_directed.svh"
+  `include "dv/tests/fhd_route_tests.svh"
+  `include "dv/tests/fhd_cuckoo_tests.svh"
+  `include "dv/tests/fhd_capacity.svh"
   `include "dv/tb/fhd_tb_select.svh"
 endpackage

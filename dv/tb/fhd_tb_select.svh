@@ -22,6 +22,12 @@ function automatic fhd_test_base fhd_test_create(string name);
       fhd_test_acl_fill test = new();
       return test;
     end
-    default: return fhd_directed_create(name);
+    default: begin
+      fhd_test_base test = fhd_directed_create(name);
+      if (test == null) test = fhd_route_tests_create(name);
+      if (test == null) test = fhd_cuckoo_tests_create(name);
+      if (test == null) test = fhd_capacity_create(name);
+      return test;
+    end
   endcase
 endfunction

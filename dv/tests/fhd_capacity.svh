@@ -1,0 +1,5 @@
+// Capacity tests
+
+function automatic fhd_test_base fhd_capacity_create(string name);
+  return null;
+endfunction
