@@ -47,5 +47,9 @@ rtl/fhd_aupd_hash.sv
 rtl/fhd_aupd_stash_scan.sv
 rtl/fhd_aupd_acl_slots.sv
 rtl/fhd_aupd_search.sv
+rtl/fhd_aupd_free_map.sv
+rtl/fhd_aupd_path.sv
+rtl/fhd_aupd_seq.sv
+rtl/fhd_aupd_rows.sv
 rtl/fhd_aupd.sv
 rtl/fhd_top.sv

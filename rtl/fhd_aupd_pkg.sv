@@ -18,6 +18,44 @@ package fhd_aupd_pkg;
   // Bucket indices are held at the host table width, which is the wider one
   localparam int unsigned BUCKET_W = HOST_INDEX_W;
 
+  // Banks of each way, by bank index
+  localparam logic [ACL_BANKS-1:0] WAY0_BANKS = {(ACL_BANKS / 2) {2'b01}};
+  localparam logic [SEARCH_WAYS-1:0][ACL_BANKS-1:0] WAY_BANKS = {~WAY0_BANKS, WAY0_BANKS};
+
+  // Command steps
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_CHECK,
+    S_HASH,
+    S_READ,
+    S_MATCH,
+    S_PLACE,
+    S_SEARCH,
+    S_MOVE_READ,
+    S_MOVE_WAIT,
+    S_MOVE_BUILD,
+    S_MOVE_WRITE,
+    S_WRITE,
+    S_REFILL,
+    S_STASH,
+    S_CONFIG,
+    S_DRAIN,
+    S_FINISH
+  } aupd_state_e;
+
+  // Decoded opcode of the command in flight
+  typedef struct packed {
+    logic acl_insert;
+    logic acl_delete;
+    logic host_insert;
+    logic host_replace;
+    logic host_delete;
+    logic tuple_mask;
+    logic range_write;
+    logic host;
+    logic insert;
+  } aupd_op_t;
+
   // A visited bucket and the slot of its parent whose entry would move into it
   typedef struct packed {
     logic [BUCKET_W-1:0]      bucket;

@@ -18,6 +18,7 @@ module fhd_aupd_search
     output logic                                     job_slot,
     input  logic                                     child_valid,
     input  logic [SEARCH_WAYS-1:0][    BUCKET_W-1:0] child_bucket,
+    input  logic [SEARCH_WAYS-1:0]                   child_free,
     output logic                                     finished,
     output logic                                     found,
     output logic [    MOVES_W-1:0]                   moves,
@@ -27,6 +28,7 @@ module fhd_aupd_search
     output logic [   BUCKET_W-1:0]                   path_index,
     output logic                                     path_slot,
     output logic                                     path_root,
+    output logic                                     path_leaf,
     output logic [   BUCKET_W-1:0]                   source_index,
     output logic                                     source_slot
 );
@@ -53,10 +55,11 @@ module fhd_aupd_search
   logic         [      READS_W-1:0]                    reads_q;
 
   // Leaf and walk position
+  search_node_t                                        leaf_q;
+  logic                                                path_leaf_q;
   logic                                                path_way_q;
   logic         [SEARCH_NODE_W-1:0]                    path_node_q;
   logic                                                path_slot_q;
-  logic         [      MOVES_W-1:0]                    moves_q;
 
   // Pick the next hash job, slot 0 of both rows first
   logic                                                job_pick_way;
@@ -84,12 +87,27 @@ module fhd_aupd_search
   assign job_way   = job_pick_way;
   assign job_slot  = job_pick_slot;
 
+  // Find a free slot in an arriving row, way 0 first
+  logic [SEARCH_WAYS-1:0] row_free;
+  logic                   row_leaf;
+  logic                   row_leaf_way;
+  logic                   leaf_hit;
+
+  always_comb begin
+    for (int unsigned w = 0; w < SEARCH_WAYS; w++) begin
+      row_free[w] = arrived_q[w] && !(&row_used[w]);
+    end
+    row_leaf = active_q && !found_q && (|row_free);
+    row_leaf_way = !row_free[0];
+  end
+
   // Check a hashed child against the buckets already listed for its way
   logic                child_way;
   logic [BUCKET_W-1:0] child_index;
   logic [ MOVES_W-1:0] parent_depth;
   logic                child_seen;
-  logic                child_room;
+  logic                child_live;
+  logic                child_leaf;
   logic                child_append;
 
   assign child_way = !flight_way_q[HASH_LATENCY-1];
@@ -105,25 +123,14 @@ module fhd_aupd_search
     end
   end
 
-  assign child_room = (count_q[child_way] < NODE_COUNT_W'(WAY_NODES)) &&
-      (parent_depth < MOVES_W'(MAX_MOVES));
-  assign child_append = active_q && !found_q && flight_valid_q[HASH_LATENCY-1] && child_valid &&
-      !child_seen && child_room;
+  // A child known to be free ends the search without a read and needs no room in the list
+  assign child_live = active_q && !found_q && flight_valid_q[HASH_LATENCY-1] && child_valid &&
+      !child_seen && (parent_depth < MOVES_W'(MAX_MOVES));
+  assign child_leaf = child_live && child_free[child_way] && !row_leaf;
+  assign child_append = child_live && !child_free[child_way] &&
+      (count_q[child_way] < NODE_COUNT_W'(WAY_NODES));
 
-  // Find a free slot in an arriving row, way 0 first
-  logic [SEARCH_WAYS-1:0] row_free;
-  logic                   leaf_hit;
-  logic                   leaf_way;
-  logic                   leaf_slot;
-
-  always_comb begin
-    for (int unsigned w = 0; w < SEARCH_WAYS; w++) begin
-      row_free[w] = arrived_q[w] && !(&row_used[w]);
-    end
-    leaf_hit  = active_q && !found_q && (|row_free);
-    leaf_way  = !row_free[0];
-    leaf_slot = row_used[leaf_way][0];
-  end
+  assign leaf_hit = row_leaf || child_leaf;
 
   // Request the next listed bucket of each way
   logic [SEARCH_WAYS-1:0] queued;
@@ -241,33 +248,55 @@ module fhd_aupd_search
     flight_node_q <= {flight_node_q[HASH_LATENCY-2:0], job_node_q[job_pick_way]};
   end
 
-  // Walk from the leaf back to the root
+  // Select the node at the walk position, the leaf first
+  search_node_t path_node;
+
+  assign path_node = path_leaf_q ? leaf_q : node_q[path_way_q][path_node_q];
+
+  // Walk from the leaf back to the root. The leaf's free slot is picked when its row is read.
   always_ff @(posedge clk) begin
-    if (leaf_hit) begin
-      path_way_q  <= leaf_way;
-      path_node_q <= row_node_q[leaf_way];
-      path_slot_q <= leaf_slot;
-      moves_q     <= node_q[leaf_way][row_node_q[leaf_way]].depth;
+    if (row_leaf) begin
+      leaf_q <= node_q[row_leaf_way][row_node_q[row_leaf_way]];
+      path_way_q <= row_leaf_way;
+    end else if (child_leaf) begin
+      leaf_q <= '{
+          bucket: child_index,
+          parent: flight_node_q[HASH_LATENCY-1],
+          parent_slot: flight_slot_q[HASH_LATENCY-1],
+          depth: parent_depth + 1'b1
+      };
+      path_way_q <= child_way;
     end else if (path_next) begin
       path_way_q  <= !path_way_q;
-      path_node_q <= node_q[path_way_q][path_node_q].parent;
-      path_slot_q <= node_q[path_way_q][path_node_q].parent_slot;
+      path_node_q <= path_node.parent;
+      path_slot_q <= path_node.parent_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      path_leaf_q <= 1'b0;
+    end else if (leaf_hit) begin
+      path_leaf_q <= 1'b1;
+    end else if (path_next || start) begin
+      path_leaf_q <= 1'b0;
     end
   end
 
   assign path_way = path_way_q;
-  assign path_index = node_q[path_way_q][path_node_q].bucket;
+  assign path_index = path_node.bucket;
   assign path_slot = path_slot_q;
-  assign path_root = (node_q[path_way_q][path_node_q].depth == '0);
-  assign source_index = node_q[!path_way_q][node_q[path_way_q][path_node_q].parent].bucket;
-  assign source_slot = node_q[path_way_q][path_node_q].parent_slot;
+  assign path_root = (path_node.depth == '0);
+  assign path_leaf = path_leaf_q;
+  assign source_index = node_q[!path_way_q][path_node.parent].bucket;
+  assign source_slot = path_node.parent_slot;
 
   // Report once every read has returned and no child is still on its way
   assign finished = active_q && (requested_q == '0) && (outstanding_q == '0) &&
       (arrived_q == '0) && (found_q || ((job_pending_q == '0) && (flight_valid_q == '0) &&
       (queued == '0)));
   assign found = found_q;
-  assign moves = moves_q;
+  assign moves = leaf_q.depth;
   assign reads = reads_q;
 
 endmodule

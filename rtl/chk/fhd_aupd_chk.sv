@@ -45,7 +45,8 @@ module fhd_aupd_chk
     input logic                                               range_we,
     input logic         [STASH_COUNT_W-1:0]                   stash_used,
     input logic                                               acl_hash_valid,
-    input logic                                               scan_valid
+    input logic                                               scan_valid,
+    input logic         [    ACL_BANKS-1:0][    ACL_ROWS-1:0] acl_free
 );
 
   logic busy_q;
@@ -291,8 +292,15 @@ module fhd_aupd_chk
   a_host_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) host_wide_change == '0);
 
+  // Every ACL row the engine reads, the search's included, agrees with its free bit
+  for (genvar b = 0; b < ACL_BANKS; b++) begin : g_free_bit
+    a_free_bit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        acl_rvalid[b] |-> acl_free[b][acl_read_addr_q[b]] ==
+        !(acl_rdata[b][0].valid && acl_rdata[b][1].valid));
+  end
+
   // Count the bucket reads of the search and the moves of the command
-  localparam logic [ACL_BANKS-1:0] WAY0_BANKS = {(ACL_BANKS / 2) {2'b01}};
 
   int unsigned search_reads_q;
   int unsigned moves_q;
@@ -344,7 +352,7 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .cmd_done(cmd_done),
     .cmd_status(cmd_status),
     .cmd_detail(cmd_detail),
-    .inserting(is_insert),
+    .inserting(op.insert),
     .cmd_publish(cmd_publish),
     .fence_open(fence_open),
     .acl_req(acl_req),
@@ -366,7 +374,7 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .stash_wr_index(stash.wr_index),
     .stash_wr_entry(stash.wr_entry),
     .stash_entries(stash_entries),
-    .publishing(publishing_q),
+    .publishing(publishing),
     .searching(searching),
     .moving(moving),
     .search_finished(search_finished),
@@ -375,5 +383,6 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .range_we(range_we),
     .stash_used(stash_used),
     .acl_hash_valid(acl_hash_valid),
-    .scan_valid(scan_valid)
+    .scan_valid(scan_valid),
+    .acl_free(acl_free)
 );

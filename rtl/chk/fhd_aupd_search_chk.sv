@@ -50,6 +50,8 @@ module fhd_aupd_search_chk
   // Path length and walk
   a_moves_bound :
   assert property (@(posedge clk) disable iff (!rst_n) found |-> 32'(moves) <= MAX_MOVES);
+  a_leaf_below_root :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> moves != '0);
   a_walk_stops_at_root :
   assert property (@(posedge clk) disable iff (!rst_n) path_next |-> !path_root);
 
@@ -71,7 +73,7 @@ bind fhd_aupd_search fhd_aupd_search_chk u_search_chk (
     .count(count_q),
     .head(head_q),
     .reads(reads_q),
-    .moves(moves_q),
+    .moves(moves),
     .path_next(path_next),
     .path_root(path_root)
 );

@@ -165,9 +165,8 @@ package fhd_aupd_test_pkg;
       rows[1] = wide ? acl_old_row(2 * tuple + 2 + way, row) : '0;
     endfunction
 
-    // Breadth-first path search as the specification defines it: one list of buckets per way in
-    // the order they are found, each at most 64 long, no bucket listed twice, children of
-    // entries at most 32 moves deep, and a bucket with a free slot ending its branch
+    // Plain breadth-first search for the shortest path, used to judge a spill: one list per way,
+    // no bucket listed twice, and a bucket with a free slot ending its branch
     function void search_paths(
         input bit host, input int unsigned tuple, input bit wide, input int unsigned root0,
         input int unsigned root1, output search_result_t result,
@@ -231,6 +230,124 @@ package fhd_aupd_test_pkg;
               depth_list[1-w].push_back(depth + 1);
             end
           end
+        end
+      end
+    endfunction
+
+    function bit acl_bucket_free(input int unsigned tuple, input bit wide, input int unsigned way,
+                                 input int unsigned row);
+      acl_row_t rows[2];
+      acl_shadow_rows(tuple, wide, way, row, rows);
+      return !(acl_slot_used(rows, 0) && acl_slot_used(rows, 1));
+    endfunction
+
+    // The engine's own search order. Reads go in rounds, one per update cycle, and in each round
+    // a way reads the next bucket of its list if that bucket was listed two rounds before or
+    // earlier. The candidate buckets are round 0. The entries of the rows read in a round are
+    // hashed in the order way 0 slot 0, way 1 slot 0, way 0 slot 1, way 1 slot 1. An ACL bucket
+    // whose free bit is set ends the search when it is listed, a host bucket when it is read.
+    function void model_search(input bit host, input int unsigned tuple, input bit wide,
+                               input int unsigned root0, input int unsigned root1,
+                               output search_result_t result);
+      int unsigned bucket_list[2][$];
+      int unsigned depth_list[2][$];
+      int round_list[2][$];
+      bit listed[2][int unsigned];
+      int unsigned head[2];
+      bit reading[2];
+      int unsigned row[2];
+      int unsigned depth[2];
+      int round;
+      result.root_free = 1'b0;
+      result.found = 1'b0;
+      result.min_depth = 0;
+      result.depths.delete();
+      for (int w = 0; w < 2; w++) begin
+        row[w] = (w == 0) ? root0 : root1;
+        bucket_list[w].push_back(row[w]);
+        depth_list[w].push_back(0);
+        round_list[w].push_back(-2);
+        listed[w][row[w]] = 1'b1;
+        head[w] = 1;
+        reading[w] = 1'b1;
+        depth[w] = 0;
+      end
+      round = 0;
+      forever begin
+        bit used[2][2];
+        int unsigned other[2][2];
+
+        // Look at the rows of this round
+        for (int w = 0; w < 2; w++) begin
+          acl_row_t rows[2];
+          if (!reading[w]) begin
+            continue;
+          end
+          if (!host) begin
+            acl_shadow_rows(tuple, wide, w, row[w], rows);
+          end
+          for (int s = 0; s < 2; s++) begin
+            if (host) begin
+              used[w][s] = host_shadow[w][row[w]][s].valid;
+              other[w][s] = host_bucket({host_shadow[w][row[w]][s].vrf,
+                                         host_shadow[w][row[w]][s].addr}, 1 - w);
+            end else begin
+              used[w][s]  = acl_slot_used(rows, s);
+              other[w][s] = acl_bucket(acl_slot_rule(rows, s, wide).key, 1 - w);
+            end
+          end
+        end
+        for (int w = 0; w < 2; w++) begin
+          if (reading[w] && (host || round == 0) && !(used[w][0] && used[w][1])) begin
+            result.found = 1'b1;
+            result.root_free = (depth[w] == 0);
+            result.min_depth = depth[w];
+            result.depths[depth[w]] = 1'b1;
+            return;
+          end
+        end
+
+        // List the children in hash order
+        for (int s = 0; s < 2; s++) begin
+          for (int w = 0; w < 2; w++) begin
+            int unsigned child;
+            int unsigned way;
+            if (!reading[w] || depth[w] >= SEARCH_DEPTH) begin
+              continue;
+            end
+            child = other[w][s];
+            way   = 1 - w;
+            if (listed[way].exists(child)) begin
+              continue;
+            end
+            if (!host && acl_bucket_free(tuple, wide, way, child)) begin
+              result.found = 1'b1;
+              result.min_depth = depth[w] + 1;
+              result.depths[depth[w]+1] = 1'b1;
+              return;
+            end
+            if (bucket_list[way].size() < SEARCH_LIST) begin
+              listed[way][child] = 1'b1;
+              bucket_list[way].push_back(child);
+              depth_list[way].push_back(depth[w] + 1);
+              round_list[way].push_back(round);
+            end
+          end
+        end
+
+        // Read the next bucket of each way that is ready
+        round++;
+        for (int w = 0; w < 2; w++) begin
+          reading[w] = (head[w] < bucket_list[w].size()) && (round_list[w][head[w]] <= round - 2);
+          if (reading[w]) begin
+            row[w]   = bucket_list[w][head[w]];
+            depth[w] = depth_list[w][head[w]];
+            head[w]++;
+          end
+        end
+        if (head[0] == bucket_list[0].size() && head[1] == bucket_list[1].size() &&
+            !reading[0] && !reading[1]) begin
+          return;
         end
       end
     endfunction
@@ -633,7 +750,7 @@ package fhd_aupd_test_pkg;
       if (model.has_rule(tuple, rule)) begin
         return ST_EXISTS;
       end
-      search_paths(1'b0, tuple, family == FAMILY_V6, acl_bucket(rule.key, 0), acl_bucket(rule.key, 1
+      model_search(1'b0, tuple, family == FAMILY_V6, acl_bucket(rule.key, 0), acl_bucket(rule.key, 1
                    ), search);
       if (search.found) begin
         return ST_OK;
@@ -774,11 +891,8 @@ package fhd_aupd_test_pkg;
       check(detail[DETAIL_STASH] == to_stash, $sformatf(
             "ACL insert rule %0d: stash detail %0b", rule.rule_id, detail[DETAIL_STASH]));
       if (status == ST_OK && !to_stash) begin
-        check(search.root_free ? (moves == 0) : search.depths.exists(moves), $sformatf(
-              "ACL insert rule %0d: %0d moves, shortest path %0d",
-              rule.rule_id,
-              moves,
-              search.min_depth
+        check(moves == search.min_depth, $sformatf(
+              "ACL insert rule %0d: %0d moves, expected %0d", rule.rule_id, moves, search.min_depth
               ));
         check_moves(1'b0, tuple, wide, moves, $sformatf("ACL insert rule %0d", rule.rule_id));
         count_moves(moves);
@@ -932,7 +1046,7 @@ package fhd_aupd_test_pkg;
       search.root_free = 1'b0;
       if (opcode == OP_HOST_INSERT) begin
         if (!present) begin
-          search_paths(1'b1, 0, 1'b0, bucket[0], bucket[1], search);
+          model_search(1'b1, 0, 1'b0, bucket[0], bucket[1], search);
           check(search.root_free == (free_slots > 0), "host shadow agrees with the read-back");
         end
         expected = present ? ST_EXISTS : (search.found ? ST_OK : ST_TABLE_FULL);
@@ -957,8 +1071,8 @@ package fhd_aupd_test_pkg;
       check(status == expected, $sformatf(
             "%s: got %s, expected %s", opcode.name(), status.name(), expected.name()));
       if (opcode == OP_HOST_INSERT && status == ST_OK) begin
-        check(search.root_free ? (moves == 0) : search.depths.exists(moves), $sformatf(
-              "host insert: %0d moves, shortest path %0d", moves, search.min_depth));
+        check(moves == search.min_depth, $sformatf(
+              "host insert: %0d moves, expected %0d", moves, search.min_depth));
         check_moves(1'b1, 0, 1'b0, moves, "host insert");
         count_moves(moves);
       end else begin
