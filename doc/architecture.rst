@@ -1,7 +1,7 @@
 Figurehead-FIB design
 =====================
 
-Figurehead-FIB is built as a fixed-latency lookup pipeline beside two update engines that share its memories. Lookups own five of every six cycles at every table memory, and the update engines own the sixth. Every table is a single-port SRAM behind one wrapper (``fhd_ram_sp``), except the ACL stash, the tuple masks and the range checkers, which are flops. This page describes the units and how they work together. The behaviour you see at the ports is specified in :doc:`interface`.
+Figurehead-FIB is built as a fixed-latency lookup pipeline beside two update engines that share its memories. Lookups own five of every six cycles at every table memory, and the update engines own the sixth. Every table is a single-port SRAM behind one wrapper (``fhd_ram_sp``), except the ACL stash, the tuple masks and the range checkers, which are flops. This page describes the units and how they work together. The behaviour you see at the ports is specified in the interface specification (``doc/interface.rst``).
 
 Units
 -----

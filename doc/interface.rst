@@ -601,7 +601,7 @@ The occupancy registers count completions: an insert with status OK adds one and
 Pools
 ~~~~~
 
-Node and result memory is handed out in blocks by size class, and POOL_FREE reports the words of each pool that are neither in use nor waiting to be released. After reset every POOL_FREE register reads its pool's full size. A block unlinked by a command is released 64 cycles after that command's publishing write.
+Node and result memory is handed out in blocks by size class, and POOL_FREE reports the words of each pool that are neither in use, nor waiting to be released, nor held in reserve. Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits, and a reserve block used by a delete is refilled when that delete's old block is released. After reset every POOL_FREE register reads its pool's size less its reserve. A block unlinked by a command is released 64 cycles after that command's publishing write.
 
 .. list-table::
    :header-rows: 1
@@ -609,17 +609,67 @@ Node and result memory is handed out in blocks by size class, and POOL_FREE repo
    * - Pool
      - Memory
      - Words
+     - Reserve
+     - POOL_FREE after reset
    * - 0
      - Trie level 0 (roots)
+     - 2,048
+     - 0
      - 2,048
    * - 1 to 10
      - Trie levels 1 to 10
      - 4,096, 3,072, 6,144, 45,056, 6,144, 5,120, 6,144, 36,864, 6,144, 4,096
+     - 352 each (classes 1 to 66)
+     - 3,744, 2,720, 5,792, 44,704, 5,792, 4,768, 5,792, 36,512, 5,792, 3,744
    * - 11
      - Result memory
      - 368,640
+     - 663 (every class)
+     - 367,977
 
 The size classes are 1 to 9, 11, 13, 16, 19, 23, 28, 35, 43, 53, 66, 82, 102 and 127 words. An array of n entries takes the smallest class of at least n words.
+
+Cuckoo insert order
+-------------------
+
+HOST_INSERT and ACL_INSERT place a new entry as described here. You need the order to predict where an entry lands and how many moves an insert makes. The search is bounded, so an insert can fail while a longer path of moves exists.
+
+Placement without moves
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An insert first reads its two candidate buckets, row h0 of way 0 and row h1 of way 1. If either bucket has a free slot, the new entry is written there and nothing moves. The entry goes to way 1 when the way 0 bucket is full, or when the way 1 bucket is empty and the way 0 bucket holds one entry. In every other case it goes to way 0. Within the chosen bucket it takes slot 0 if that slot is free, and slot 1 otherwise. An IPv6 rule slot counts as used when either of its halves is valid.
+
+Path search
+~~~~~~~~~~~
+
+When both candidate buckets are full, the block searches for a path of moves. The search keeps one list of buckets per way. The way 0 list starts with h0 and the way 1 list with h1, both at depth 0. A bucket is read only if it is on a list, and it is read at most once.
+
+The search runs in rounds, one per update cycle of the table (every six clock cycles). Round 0 is the read of the two candidate buckets. In every later round r, each way reads the first unread bucket on its list if that bucket was listed in round r - 2 or earlier. Otherwise the way reads nothing in that round. Round 1 therefore never reads.
+
+Every entry of a bucket read in round r is a child. The child's bucket is its other candidate bucket, in the other way, computed from its key, and the child's depth is one more than the depth of the bucket it was read from. The children of round r are taken in this order: way 0 slot 0, way 1 slot 0, way 0 slot 1, way 1 slot 1. Each child is handled as follows, and the first rule that applies decides:
+
+#. If the child's depth is over 32, it is dropped.
+#. If the child's bucket is already on the list of its way, it is dropped.
+#. For an ACL rule, if the child's bucket has a free slot, the search ends and that bucket is the leaf. The block keeps a free flag for every ACL bucket, so it knows this without reading the bucket.
+#. If the list of the child's way holds fewer than 64 buckets, the child's bucket is appended to it, as listed in round r.
+#. Otherwise the child is dropped.
+
+The host table keeps no free flags, so a host bucket is seen to be free only when it is read. For a host route, the search ends in the first round in which a bucket read by the search has a free slot, and that bucket is the leaf. If both ways read such a bucket in that round, the way 0 bucket is the leaf. The children of that round are not listed.
+
+The search fails when every listed bucket has been read and no leaf was found. Because each list holds at most 64 buckets, the search reads at most 128 buckets, the two candidate buckets included. A read that was requested before the search ended is still made, and it is counted in these 128.
+
+Moves
+~~~~~
+
+The path runs from the leaf back to a candidate bucket, each step going to the bucket that the child was read from. The number of moves equals the depth of the leaf, at most 32, and it is reported in completion bits [54:49]. The moves are made from the leaf backwards:
+
+#. The entry that produced the leaf moves into the first free slot of the leaf, slot 0 if it is free.
+#. Every earlier entry on the path moves into the slot that the entry after it left.
+#. The new entry is written last, into the slot left free in its candidate bucket. This write is the publishing write.
+
+Every entry is written to its new slot before its old slot is overwritten, so a lookup always finds it in at least one of its buckets.
+
+If the search fails, an ACL rule is placed in the stash (completion bit 48) when the stash has a free entry, and the insert otherwise completes with TABLE_FULL. A host route insert whose search fails completes with TABLE_FULL. In both cases no table row is written.
 
 Table formats
 -------------
