@@ -23,8 +23,9 @@ all: lint elab test
 lint:
 	@echo "lint: verilator -Wall on fhd_top"
 	verilator --lint-only -Wall -f rtl/fhd.f $(CHK_FILES) --top-module fhd_top
-	@echo "lint: slang on fhd_top"
-	slang -f rtl/fhd.f $(CHK_FILES) --top fhd_top -Weverything -Wno-unused-but-set-variable
+	@echo "lint: slang on fhd_top, default warnings as errors"
+	# The RAM simulation model seeds its array from an initial block beside its always_ff
+	slang -f rtl/fhd.f $(CHK_FILES) --top fhd_top -Werror --allow-dup-initial-drivers
 	@echo "lint: passed"
 
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
