@@ -249,7 +249,7 @@ Route commands
 
 A route is identified by its VRF, family, prefix length and the address bits inside the prefix. Address bits below the prefix length are ignored.
 
-- ROUTE_INSERT adds the route. It completes with EXISTS, and changes nothing, if the route is present. It completes with NO_SPACE, and changes nothing, if the node or result memory has no room.
+- ROUTE_INSERT adds the route. It completes with EXISTS, and changes nothing, if the route is present. It completes with NO_SPACE, and changes nothing, if a block of the size class it needs cannot be had in some pool: none is free in that class, none is left in the pool's never-used region, no larger free block can be split, and none is waiting to be released. Free blocks of smaller classes never merge, so NO_SPACE can come while POOL_FREE is larger than the block needed.
 - ROUTE_REPLACE changes the next hop of a present route, and completes with NOT_FOUND if it is absent.
 - ROUTE_DELETE removes a present route, and completes with NOT_FOUND if it is absent. A delete never fails for lack of space.
 
@@ -329,7 +329,7 @@ ACL rule commands
 The block ANDs the rule's key with the tuple's mask before it stores or compares it. A rule is identified by its tuple, its masked key and both range references. A range reference whose used bit is 0 is stored with index 0, so its index is not part of the identity. The rule ID, priority and action are not part of the identity either. Rules that differ only in their range references are different rules.
 
 - ACL_INSERT completes with BAD_TUPLE if the tuple is not configured, if the command's family differs from the tuple's family, or if the tuple is the partner claimed by an IPv6 tuple. It completes with EXISTS if a rule of the same identity is present, in a bucket or in the stash. A rule that finds no bucket slot goes to the stash (info bit 16 is set), and with the stash full the insert completes with TABLE_FULL.
-- ACL_DELETE completes with BAD_TUPLE under the same conditions and with NOT_FOUND if no rule of that identity is present.
+- ACL_DELETE completes with BAD_TUPLE under the same conditions and with NOT_FOUND if no rule of that identity is present. When the delete frees a bucket slot and a stash rule of the same tuple has that bucket as one of its two candidate buckets, one such rule moves from the stash into the slot before the completion is sent, so STASH_USED read after the completion is exact. No cuckoo moves are made for a refill.
 
 Rule IDs are not checked for uniqueness. If two matching rules have the same priority and rule ID, either one's action may be returned.
 

@@ -268,4 +268,58 @@ class fhd_env;
     scoreboard.report();
     $display("%0d passed, %0d failed", scoreboard.passed, scoreboard.failed);
   endfunction
+
+  // Index of the command queued last
+  function int last_command();
+    return scoreboard.commands.size();
+  endfunction
+
+  // Cycles from a command's last beat, or the previous completion if later, to its completion
+  function int update_time(int index);
+    longint start;
+    if (index < 1 || index > scoreboard.presented.size() || index > scoreboard.last_beat.size())
+      return -1;
+    start = scoreboard.last_beat[index-1];
+    if (index > 1 && scoreboard.presented[index-2] > start) start = scoreboard.presented[index-2];
+    return int'(scoreboard.presented[index-1] - start);
+  endfunction
+
+  // Oldest model version a key in flight may still be checked against
+  function int oldest_needed_version();
+    longint accepted;
+    int lower = 0;
+    if (scoreboard.unchecked.size() > 0) accepted = scoreboard.unchecked[0].accepted;
+    else if (scoreboard.pending.size() > 0) accepted = scoreboard.pending[0].accepted;
+    else return model.version;
+    while (lower < scoreboard.presented.size() && scoreboard.presented[lower] < accepted) lower++;
+    return lower;
+  endfunction
+
+  // Wait until quiet and 64 cycles past the last completion, when every unlinked block is free
+  task wait_released();
+    wait_quiet();
+    while (scoreboard.presented.size() > 0 && sys.cycle - scoreboard.presented[$] < 64)
+      @(posedge sys.clk);
+  endtask
+
+  // Compare POOL_FREE with the words the model's trie takes, only after wait_released
+  task check_pools(output int free_words[PoolCount]);
+    int used[PoolCount];
+    bit [31:0] data;
+    model.pool_words(model.version, used);
+    for (int p = 0; p < PoolCount; p++) begin
+      int expected = fhd_model::pool_capacity(p) - used[p];
+      axil_read(RegPoolFree + 12'(4 * p), data);
+      free_words[p] = int'(data);
+      scoreboard.check(
+          data == 32'(expected), $sformatf(
+          "POOL_FREE[%0d] reads %0d, expected %0d (%0d words in use)", p, data, expected, used[p]));
+    end
+  endtask
+
+  // Route occupancy registers against the model
+  task check_route_counts();
+    expect_register(RegRoutesV4, model.routes_v4, "ROUTES_V4");
+    expect_register(RegRoutesV6, model.routes_v6, "ROUTES_V6");
+  endtask
 endclass

@@ -40,6 +40,51 @@ typedef struct {
 
 localparam int Forever = 32'h7fff_ffff;
 
+// Pool sizes and block size classes
+localparam int PoolWords[PoolCount] = '{
+    2048,
+    4096,
+    3072,
+    6144,
+    45056,
+    6144,
+    5120,
+    6144,
+    36864,
+    6144,
+    4096,
+    368640
+};
+localparam int ClassCount = 22;
+localparam int SizeClasses[ClassCount] = '{
+    1,
+    2,
+    3,
+    4,
+    5,
+    6,
+    7,
+    8,
+    9,
+    11,
+    13,
+    16,
+    19,
+    23,
+    28,
+    35,
+    43,
+    53,
+    66,
+    82,
+    102,
+    127
+};
+localparam int ResultPool = 11;
+localparam int TrieKeyBits = 66;
+localparam int TrieStride = 6;
+localparam int TrieLevels = 11;
+
 class fhd_model;
   // Versioned tables, version n is the state after command n
   route_entry routes[int][$];
@@ -438,5 +483,153 @@ class fhd_model;
   function void live_rules(ref acl_rule list[$]);
     list.delete();
     foreach (rules[i]) if (rules[i].died == Forever) list.push_back(rules[i].rule);
+  endfunction
+
+  // Words of a block that holds an array of this many entries
+  static function int size_class(int entries);
+    foreach (SizeClasses[i]) if (SizeClasses[i] >= entries) return SizeClasses[i];
+    return Forever;
+  endfunction
+
+  // Delete reserve: one block of every class a pool hands out
+  static function int pool_reserve(int pool);
+    int words = 0;
+    if (pool == 0) return 0;
+    foreach (SizeClasses[i])
+    if (pool == ResultPool || SizeClasses[i] <= 66) words += SizeClasses[i];
+    return words;
+  endfunction
+
+  // Words an insert may take from a pool
+  static function int pool_capacity(int pool);
+    return PoolWords[pool] - pool_reserve(pool);
+  endfunction
+
+  // Trie key and length, IPv4 placed at offset 5
+  static function bit [65:0] trie_key(bit v6, bit [127:0] addr);
+    if (v6) return addr[127:62];
+    return {5'b0, addr[31:0], 29'b0};
+  endfunction
+
+  static function int trie_length(bit v6, int length);
+    return v6 ? length : length + 5;
+  endfunction
+
+  static function int trie_level(bit v6, int length);
+    int t = trie_length(v6, length);
+    return (t >= TrieKeyBits) ? TrieLevels - 1 : t / TrieStride;
+  endfunction
+
+  static function string node_name(int key, int level, bit [65:0] trie);
+    bit [65:0] path = (level == 0) ? '0 : trie >> (TrieKeyBits - TrieStride * level);
+    return $sformatf("%0d.%0d.%0h", key, level, path);
+  endfunction
+
+  // Every node and result array of the trie at one version, with entries and pool. A node
+  // exists while a route lies in its subtree; only_key limits the walk to one VRF and family.
+  function void trie_arrays(int at, int only_key, route_entry extra[$], ref int entries[string],
+                            ref int pools[string]);
+    bit nodes[string];
+    route_entry list[$];
+    entries.delete();
+    pools.delete();
+    foreach (routes[key]) begin
+      if (only_key >= 0 && key != only_key) continue;
+      foreach (routes[key][i])
+      if (alive(routes[key][i].born, routes[key][i].died, at)) list.push_back(routes[key][i]);
+    end
+    foreach (extra[i]) list.push_back(extra[i]);
+    foreach (list[i]) begin
+      int key = route_key(list[i].v6, list[i].vrf);
+      bit [65:0] trie = trie_key(list[i].v6, list[i].prefix);
+      int level = trie_level(list[i].v6, list[i].length);
+      string results = {"r ", node_name(key, level, trie)};
+      entries[results] = entries.exists(results) ? entries[results] + 1 : 1;
+      pools[results]   = ResultPool;
+      for (int l = 0; l <= level; l++) begin
+        string node = node_name(key, l, trie);
+        string owner;
+        if (nodes.exists(node)) continue;
+        nodes[node] = 1'b1;
+        owner = (l == 0) ? {"n ", node} : {"c ", node_name(key, l - 1, trie)};
+        entries[owner] = entries.exists(owner) ? entries[owner] + 1 : 1;
+        pools[owner] = l;
+      end
+    end
+  endfunction
+
+  // Words in use per pool, every array at its size class
+  function void pool_words(int at, output int used[PoolCount]);
+    int entries[string];
+    int pools[string];
+    route_entry none[$];
+    foreach (used[p]) used[p] = 0;
+    trie_arrays(at, -1, none, entries, pools);
+    foreach (entries[name]) used[pools[name]] += size_class(entries[name]);
+  endfunction
+
+  function bit route_present(bit v6, bit [9:0] vrf, int length, bit [127:0] addr, int at);
+    int key = route_key(v6, vrf);
+    bit [127:0] prefix = family_addr(v6, addr) & prefix_mask(v6, length);
+    if (!routes.exists(key)) return 1'b0;
+    foreach (routes[key][i])
+    if (alive(
+            routes[key][i].born, routes[key][i].died, at
+        ) && routes[key][i].length == length && routes[key][i].prefix == prefix)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Words in use after version at, and words a route insert needs at once: every array it
+  // changes takes a new block while the old one is still held
+  function void insert_need(int at, fhd_command c, output int used[PoolCount],
+                            output int need[PoolCount]);
+    int old_arrays[string];
+    int new_arrays[string];
+    int pools[string];
+    route_entry extra[$];
+    route_entry entry;
+    int key = route_key(c.v6, c.vrf);
+    pool_words(at, used);
+    trie_arrays(at, key, extra, old_arrays, pools);
+    entry.v6 = c.v6;
+    entry.vrf = c.vrf;
+    entry.length = c.prefix_length;
+    entry.prefix = family_addr(c.v6, c.addr) & prefix_mask(c.v6, c.prefix_length);
+    extra.push_back(entry);
+    trie_arrays(at, key, extra, new_arrays, pools);
+    foreach (need[p]) need[p] = 0;
+    foreach (new_arrays[name])
+    if (!old_arrays.exists(name) || old_arrays[name] != new_arrays[name])
+      need[pools[name]] += size_class(new_arrays[name]);
+  endfunction
+
+  // Whether the insert fits every pool by free words
+  function bit insert_fits(int at, fhd_command c, output string detail);
+    int used[PoolCount];
+    int need[PoolCount];
+    bit fits = 1'b1;
+    insert_need(at, c, used, need);
+    detail = "";
+    for (int p = 0; p < PoolCount; p++) begin
+      if (need[p] == 0) continue;
+      if (used[p] + need[p] > pool_capacity(p)) fits = 1'b0;
+      detail = {
+        detail,
+        $sformatf(
+            " pool %0d: %0d in use, %0d needed, %0d usable;", p, used[p], need[p], pool_capacity(p)
+        )
+      };
+    end
+    return fits;
+  endfunction
+
+  // Drop route entries that died at or before a version no lookup can still see
+  function void prune_routes(int oldest);
+    foreach (routes[key]) begin
+      route_entry kept[$];
+      foreach (routes[key][i]) if (routes[key][i].died > oldest) kept.push_back(routes[key][i]);
+      routes[key] = kept;
+    end
   endfunction
 endclass
