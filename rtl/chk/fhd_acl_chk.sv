@@ -25,6 +25,20 @@ module fhd_acl_chk
   localparam int unsigned VERDICT_DELAY = OFS_MERGE - OFS_PROBE;
 
   logic [VERDICT_DELAY-1:0] probe_history;
+  logic [ACL_TUPLES/2-1:0]  pair_v6_1;
+  logic [ACL_TUPLES/2-1:0]  pair_v6_2;
+  logic [ACL_TUPLES/2-1:0]  pair_v6_3;
+  logic [ACL_TUPLES/2-1:0]  pair_settled;
+
+  // Check pairs only when the family held since the probe was hashed, because a mask write
+  // on an empty tuple may change it under lookups in flight
+  always_ff @(posedge clk) begin
+    pair_v6_1 <= pair_v6;
+    pair_v6_2 <= pair_v6_1;
+    pair_v6_3 <= pair_v6_2;
+  end
+
+  assign pair_settled = pair_v6 & pair_v6_1 & pair_v6_2 & pair_v6_3;
 
   // Lookups stay out of the update cycle and the sweep
   assert property (@(posedge clk) disable iff (!rst_n) probe_valid |-> phase != UPDATE_PHASE)
@@ -53,7 +67,7 @@ module fhd_acl_chk
   // IPv6 pairs share their rows and claim the odd tuple
   for (genvar pair = 0; pair < ACL_TUPLES / 2; pair++) begin : g_pair
     assert property (@(posedge clk) disable iff (!rst_n)
-        probe_valid && pair_v6[pair] |-> !tuple_active[2*pair+1])
+        probe_valid && pair_settled[pair] |-> !tuple_active[2*pair+1])
     else $error("claimed IPv6 partner tuple active");
 
     for (genvar way = 0; way < ACL_WAYS; way++) begin : g_way
@@ -61,7 +75,7 @@ module fhd_acl_chk
       localparam int unsigned HIGH_BANK = LOW_BANK + ACL_WAYS;
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          probe_valid && pair_v6[pair] && tuple_active[2*pair]
+          probe_valid && pair_settled[pair] && tuple_active[2*pair]
           |-> bucket[LOW_BANK] == bucket[HIGH_BANK])
       else $error("IPv6 pair buckets differ");
     end
