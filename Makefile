@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth
+.PHONY: all lint elab test tb clean synth capacity
 
 all: lint elab test
 
@@ -59,3 +59,21 @@ synth:
 	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  FHD_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) synth
 	scripts/synth_report.sh $(SYN_WORK)
+
+# Route capacity runs outside CI, scale in percent of the rated tables
+CAPACITY_SCALE ?= 100
+CAPACITY_TESTS := capacity capacity_full capacity_churn
+
+capacity: tb
+	@mkdir -p $(BUILD)/capacity
+	@for name in $(CAPACITY_TESTS); do \
+	  echo "capacity: $$name at scale $(CAPACITY_SCALE), log $(BUILD)/capacity/$$name.log"; \
+	  $(BUILD)/tb/Vfhd_tb +test=$$name +seed=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	    +scale=$(CAPACITY_SCALE) +timeout=2000000000 > $(BUILD)/capacity/$$name.log 2>&1 & \
+	done; wait
+	@failed=0; for name in $(CAPACITY_TESTS); do \
+	  sed -n '/^== /,/^$$/p' $(BUILD)/capacity/$$name.log; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/capacity/$$name.log | tail -n 1); \
+	  echo "$$name: $${line:-no closing line}"; \
+	  echo "$$line" | grep -q ' 0 failed' || failed=1; \
+	done; exit $$failed

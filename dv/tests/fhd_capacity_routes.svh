@@ -1,0 +1,460 @@
+// Capacity route tables and trie usage
+
+// Length mix and clustering rule of the capacity test:
+// - IPv4: /8-/15 2%, /16 4%, /17 1%, /18 2%, /19 3%, /20 5%, /21 5%, /22 11%, /23 9%, /24 56%,
+//   /25-/32 2%. IPv6: /19-/31 3%, /32 12%, /33-/35 3%, /36 4%, /40 6%, /44 10%, /45-/47 4%,
+//   /48 46%, /49-/55 2%, /56 5%, /57-/64 4%, /65-/66 1%.
+// - A range share is split evenly over its lengths, rounding remainders go to the shortest
+//   lengths of the range, and the remainder of the whole table goes to /24 or /48.
+// - The lengths are shuffled, the first 80 percent go to VRF 0 and the rest to VRFs 1 to 1,023
+//   in turn, separately for each family.
+// - Routes longer than /16 (IPv4) or /32 (IPv6) are cut into clusters of 64 in shuffled order
+//   under a random covering /16 or /32 that no other cluster of the VRF uses. Inside a cluster
+//   the routes of one length take consecutive prefixes from a random starting point, wrapping
+//   inside the covering prefix. A cluster never takes more routes of one length than the
+//   covering prefix holds, and a route that would overflow waits for the next cluster.
+// - Shorter routes get random prefixes. VRF 0 has more /8 and /9 routes than half of those
+//   prefixes, so a short length that has used half of its prefixes in a VRF passes the route on
+//   to the next longer length.
+
+typedef struct {
+  bit         v6;
+  bit [9:0]   vrf;
+  int         length;
+  bit [127:0] prefix;
+  bit [19:0]  next_hop;
+} capacity_route;
+
+localparam int CapacityClusterSize = 64;
+localparam int CapacityVrfs = 1024;
+
+// Route table generator
+class fhd_route_table;
+  capacity_route routes[$];
+  fhd_random random;
+
+  // Prefixes and cluster bases already handed out
+  bit taken[bit [146:0]];
+  bit bases[bit [42:0]];
+  int short_used[bit [18:0]];
+
+  // Mix ranges: family, first and last length, percent of the family
+  int mix_v6[$];
+  int mix_first[$];
+  int mix_last[$];
+  int mix_percent[$];
+
+  function new(int seed);
+    random = new(seed, 11);
+    add_range(0, 8, 15, 2);
+    add_range(0, 16, 16, 4);
+    add_range(0, 17, 17, 1);
+    add_range(0, 18, 18, 2);
+    add_range(0, 19, 19, 3);
+    add_range(0, 20, 20, 5);
+    add_range(0, 21, 21, 5);
+    add_range(0, 22, 22, 11);
+    add_range(0, 23, 23, 9);
+    add_range(0, 24, 24, 56);
+    add_range(0, 25, 32, 2);
+    add_range(1, 19, 31, 3);
+    add_range(1, 32, 32, 12);
+    add_range(1, 33, 35, 3);
+    add_range(1, 36, 36, 4);
+    add_range(1, 40, 40, 6);
+    add_range(1, 44, 44, 10);
+    add_range(1, 45, 47, 4);
+    add_range(1, 48, 48, 46);
+    add_range(1, 49, 55, 2);
+    add_range(1, 56, 56, 5);
+    add_range(1, 57, 64, 4);
+    add_range(1, 65, 66, 1);
+  endfunction
+
+  function void add_range(int v6, int first, int last, int percent);
+    mix_v6.push_back(v6);
+    mix_first.push_back(first);
+    mix_last.push_back(last);
+    mix_percent.push_back(percent);
+  endfunction
+
+  static function int cluster_base(bit v6);
+    return v6 ? 32 : 16;
+  endfunction
+
+  static function int address_bits(bit v6);
+    return v6 ? 128 : 32;
+  endfunction
+
+  static function bit [146:0] route_id(bit v6, bit [9:0] vrf, int length, bit [127:0] prefix);
+    return {v6, vrf, 8'(length), prefix};
+  endfunction
+
+  function bit [63:0] draw64();
+    return {random.word(), random.word()};
+  endfunction
+
+  // Exact route count of every length for one family
+  function void length_counts(bit v6, int count, ref int counts[129]);
+    int assigned = 0;
+    int largest = v6 ? 48 : 24;
+    for (int l = 0; l <= 128; l++) counts[l] = 0;
+    foreach (mix_first[b]) begin
+      int first = mix_first[b];
+      int lengths = mix_last[b] - first + 1;
+      int share;
+      if (mix_v6[b] != int'(v6)) continue;
+      share = int'(longint'(count) * mix_percent[b] / 100);
+      for (int l = first; l <= mix_last[b]; l++)
+      counts[l] = share / lengths + ((l - first) < (share % lengths) ? 1 : 0);
+      assigned += share;
+    end
+    counts[largest] += count - assigned;
+  endfunction
+
+  // Shuffle in place
+  function void shuffle(ref int items[$]);
+    for (int i = items.size() - 1; i > 0; i--) begin
+      int j = int'(random.range(i));
+      int held = items[i];
+      items[i] = items[j];
+      items[j] = held;
+    end
+  endfunction
+
+  function void add(bit v6, bit [9:0] vrf, int length, bit [127:0] prefix);
+    capacity_route r;
+    r.v6 = v6;
+    r.vrf = vrf;
+    r.length = length;
+    r.prefix = prefix;
+    r.next_hop = 20'(1 + random.range(20'hffffe));
+    taken[route_id(v6, vrf, length, prefix)] = 1'b1;
+    routes.push_back(r);
+  endfunction
+
+  // Random prefix of a short length, passed on once half of the length is used
+  function void add_short(bit v6, bit [9:0] vrf, int length);
+    bit [127:0] prefix;
+    bit [127:0] mask;
+    int limit = cluster_base(v6);
+    while (length < limit && length < 31 &&
+           short_used[{v6, vrf, 8'(length)}] >= (1 << (length - 1)))
+    length++;
+    mask = fhd_model::prefix_mask(v6, length);
+    do
+    prefix = {draw64(), draw64()} & mask;
+    while (taken.exists(
+        route_id(v6, vrf, length, prefix)
+    ));
+    short_used[{v6, vrf, 8'(length)}]++;
+    add(v6, vrf, length, prefix);
+  endfunction
+
+  // Place one cluster under a fresh covering prefix
+  function void add_cluster(bit v6, bit [9:0] vrf, int lengths[$]);
+    int base = cluster_base(v6);
+    int width = address_bits(v6);
+    bit [31:0] index;
+    bit [127:0] covering;
+    int counts[129];
+    do
+    index = v6 ? random.word() : 32'(random.range(16'hffff));
+    while (bases.exists(
+        {v6, vrf, index}
+    ));
+    bases[{v6, vrf, index}] = 1'b1;
+    covering = v6 ? {index, 96'h0} : {96'h0, index[15:0], 16'h0};
+    foreach (counts[l]) counts[l] = 0;
+    foreach (lengths[i]) counts[lengths[i]]++;
+    for (int l = base + 1; l <= 128; l++) begin
+      bit [63:0] slots;
+      bit [63:0] start;
+      if (counts[l] == 0) continue;
+      slots = 64'h1 << (l - base);
+      start = draw64() & (slots - 1);
+      for (int j = 0; j < counts[l]; j++) begin
+        bit [ 63:0] offset = (start + 64'(j)) & (slots - 1);
+        bit [127:0] prefix = covering | (128'(offset) << (width - l));
+        if (taken.exists(route_id(v6, vrf, l, prefix))) continue;
+        add(v6, vrf, l, prefix);
+      end
+    end
+  endfunction
+
+  // Cut the long routes of one VRF into clusters of 64
+  function void add_clusters(bit v6, bit [9:0] vrf, int lengths[$]);
+    int base = cluster_base(v6);
+    int waiting[$];
+    int next = 0;
+    while (next < lengths.size() || waiting.size() > 0) begin
+      int cluster[  $];
+      int skipped[  $];
+      int counts [129];
+      foreach (counts[l]) counts[l] = 0;
+
+      // Take waiting routes first, skip a length whose prefixes are used up
+      while (cluster.size() < CapacityClusterSize && (waiting.size() > 0 || next < lengths.size()))
+      begin
+        int length;
+        if (waiting.size() > 0) length = waiting.pop_front();
+        else begin
+          length = lengths[next];
+          next++;
+        end
+        if (length - base < 7 && counts[length] >= (1 << (length - base))) begin
+          skipped.push_back(length);
+          continue;
+        end
+        counts[length]++;
+        cluster.push_back(length);
+      end
+      waiting = {skipped, waiting};
+      add_cluster(v6, vrf, cluster);
+    end
+  endfunction
+
+  // Generate one family's routes
+  function void generate_family(bit v6, int count);
+    int counts[129];
+    int lengths[$];
+    int per_vrf[CapacityVrfs][$];
+    int vrf_zero = int'((longint'(count) * 80 + 50) / 100);
+    if (count <= 0) return;
+    length_counts(v6, count, counts);
+    for (int l = 0; l <= 128; l++) for (int i = 0; i < counts[l]; i++) lengths.push_back(l);
+    shuffle(lengths);
+    foreach (lengths[i]) begin
+      int vrf = (i < vrf_zero) ? 0 : 1 + (i - vrf_zero) % (CapacityVrfs - 1);
+      per_vrf[vrf].push_back(lengths[i]);
+    end
+    for (int vrf = 0; vrf < CapacityVrfs; vrf++) begin
+      int long_lengths[$];
+      foreach (per_vrf[vrf][i]) begin
+        if (per_vrf[vrf][i] > cluster_base(v6)) long_lengths.push_back(per_vrf[vrf][i]);
+        else add_short(v6, 10'(vrf), per_vrf[vrf][i]);
+      end
+      add_clusters(v6, 10'(vrf), long_lengths);
+    end
+  endfunction
+
+  // Generate both families, appended to the routes already made
+  function void generate_routes(int count_v4, int count_v6);
+    generate_family(1'b0, count_v4);
+    generate_family(1'b1, count_v6);
+  endfunction
+
+  // Route indices in prefix order per VRF: VRF, family, address, then length
+  function void prefix_order(int first, ref int order[$]);
+    int by_prefix[bit [146:0]];
+    for (int i = first; i < routes.size(); i++)
+    by_prefix[{routes[i].vrf, routes[i].v6, routes[i].prefix, 8'(routes[i].length)}] = i;
+    order.delete();
+    foreach (by_prefix[key]) order.push_back(by_prefix[key]);
+  endfunction
+
+  function void random_order(int first, ref int order[$]);
+    order.delete();
+    for (int i = first; i < routes.size(); i++) order.push_back(i);
+    shuffle(order);
+  endfunction
+
+  // Routes of each length, for the log
+  function string mix_summary(bit v6, int first);
+    int counts[129];
+    int total = 0;
+    string text = "";
+    foreach (counts[l]) counts[l] = 0;
+    for (int i = first; i < routes.size(); i++)
+    if (routes[i].v6 == v6) begin
+      counts[routes[i].length]++;
+      total++;
+    end
+    for (int l = 0; l <= 128; l++)
+    if (counts[l] > 0) text = {text, $sformatf(" /%0d:%0d", l, counts[l])};
+    return $sformatf("%s %0d routes:%s", v6 ? "IPv6" : "IPv4", total, text);
+  endfunction
+endclass
+
+// Pool sizes, delete reserves and block size classes
+localparam int CapacityPools = 12;
+localparam int CapacityResultPool = 11;
+localparam int CapacityNodeBits = 162;
+localparam int CapacityResultBits = 20;
+localparam int CapacityPoolWords[CapacityPools] = '{
+    2048,
+    4096,
+    3072,
+    6144,
+    45056,
+    6144,
+    5120,
+    6144,
+    36864,
+    6144,
+    4096,
+    368640
+};
+localparam int CapacityPoolReserve[CapacityPools] = '{
+    0,
+    352,
+    352,
+    352,
+    352,
+    352,
+    352,
+    352,
+    352,
+    352,
+    352,
+    663
+};
+localparam int CapacityClasses = 22;
+localparam int CapacityClassWords[CapacityClasses] = '{
+    1,
+    2,
+    3,
+    4,
+    5,
+    6,
+    7,
+    8,
+    9,
+    11,
+    13,
+    16,
+    19,
+    23,
+    28,
+    35,
+    43,
+    53,
+    66,
+    82,
+    102,
+    127
+};
+
+// Trie shape of the live table: the words its arrays need, and a shadow of the class free lists
+class fhd_trie_usage;
+  int subtree[bit [74:0]];
+  int results[bit [74:0]];
+  int children[bit [74:0]];
+  longint needed[CapacityPools];
+
+  // Shadow free lists: a request takes a listed block of its class, else fresh words
+  longint listed[CapacityPools][CapacityClasses];
+  longint requests[CapacityPools][CapacityClasses];
+
+  function new();
+    foreach (needed[p]) needed[p] = 0;
+    foreach (listed[p, c]) listed[p][c] = 0;
+    clear_requests();
+  endfunction
+
+  function void clear_requests();
+    foreach (requests[p, c]) requests[p][c] = 0;
+  endfunction
+
+  static function int class_index(int entries);
+    for (int c = 0; c < CapacityClasses; c++) if (CapacityClassWords[c] >= entries) return c;
+    return CapacityClasses - 1;
+  endfunction
+
+  static function int class_words(int entries);
+    return (entries == 0) ? 0 : CapacityClassWords[class_index(entries)];
+  endfunction
+
+  // Trie key: IPv6 bits [127:62], IPv4 at offset 5
+  static function bit [65:0] trie_key(capacity_route r);
+    return r.v6 ? r.prefix[127:62] : {5'h0, r.prefix[31:0], 29'h0};
+  endfunction
+
+  static function int trie_length(capacity_route r);
+    return r.v6 ? r.length : r.length + 5;
+  endfunction
+
+  static function bit [74:0] node_id(capacity_route r, int level);
+    bit [65:0] path = trie_key(r) >> (66 - 6 * level);
+    return {r.v6, r.vrf, 4'(level), path[59:0]};
+  endfunction
+
+  // Copy-on-write of one array: the new block is taken before the old one is released
+  function void resize(int pool, int old_entries, int new_entries);
+    needed[pool] += class_words(new_entries) - class_words(old_entries);
+    if (pool == 0) return;
+    if (new_entries > 0) begin
+      int c = class_index(new_entries);
+      requests[pool][c]++;
+      if (listed[pool][c] > 0) listed[pool][c]--;
+    end
+    if (old_entries > 0) listed[pool][class_index(old_entries)]++;
+  endfunction
+
+  function void insert(capacity_route r);
+    int t = trie_length(r);
+    int leaf = (t >= 66) ? 10 : t / 6;
+    for (int l = 0; l <= leaf; l++) begin
+      bit [74:0] id = node_id(r, l);
+      if (!subtree.exists(id)) begin
+        if (l == 0) needed[0]++;
+        else begin
+          bit [74:0] parent = node_id(r, l - 1);
+          resize(l, children[parent], children[parent] + 1);
+          children[parent]++;
+        end
+        subtree[id]  = 0;
+        results[id]  = 0;
+        children[id] = 0;
+      end
+      subtree[id]++;
+    end
+    begin
+      bit [74:0] id = node_id(r, leaf);
+      resize(CapacityResultPool, results[id], results[id] + 1);
+      results[id]++;
+    end
+  endfunction
+
+  function void remove(capacity_route r);
+    int t = trie_length(r);
+    int leaf = (t >= 66) ? 10 : t / 6;
+    bit [74:0] id = node_id(r, leaf);
+    resize(CapacityResultPool, results[id], results[id] - 1);
+    results[id]--;
+    for (int l = leaf; l >= 0; l--) begin
+      id = node_id(r, l);
+      subtree[id]--;
+      if (subtree[id] > 0) continue;
+      subtree.delete(id);
+      results.delete(id);
+      children.delete(id);
+      if (l == 0) needed[0]--;
+      else begin
+        bit [74:0] parent = node_id(r, l - 1);
+        resize(l, children[parent], children[parent] - 1);
+        children[parent]--;
+      end
+    end
+  endfunction
+
+  // Listed words of classes smaller than a request, weighted by the share of such requests
+  function longint stranded(int pool);
+    longint total = 0;
+    real words = 0.0;
+    for (int c = 0; c < CapacityClasses; c++) total += requests[pool][c];
+    if (total == 0) return 0;
+    for (int c = 0; c < CapacityClasses; c++) begin
+      longint larger = 0;
+      for (int d = c + 1; d < CapacityClasses; d++) larger += requests[pool][d];
+      words += real'(listed[pool][c] * CapacityClassWords[c]) * real'(larger) / real'(total);
+    end
+    return longint'(words);
+  endfunction
+
+  function longint listed_words(int pool);
+    longint words = 0;
+    for (int c = 0; c < CapacityClasses; c++) words += listed[pool][c] * CapacityClassWords[c];
+    return words;
+  endfunction
+endclass
