@@ -4,6 +4,7 @@ set -euo pipefail
 work=$1
 base=$work/results/asap7/fhd/base
 netlist=$base/1_synth.v
+[ -f "$netlist" ] || netlist=$base/1_2_yosys.v
 sdc=$base/1_synth.sdc
 [ -f "$netlist" ] || { echo "synth: no netlist at $netlist"; exit 1; }
 [ -f "$sdc" ] || sdc=syn/constraints.sdc
@@ -19,13 +20,14 @@ read_verilog $netlist
 link_design fhd_top
 read_sdc $sdc
 report_checks -path_delay max -group_path_count 5 -format end
-puts "worst setup slack (ps): [sta::worst_slack_cmd max]"
-puts "total negative setup slack (ps): [sta::total_negative_slack_cmd max]"
+puts "worst setup slack (ps): [format %.0f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
+puts "total negative setup slack (ps): [format %.0f [expr {[sta::total_negative_slack_cmd max] * 1e12}]]"
 TCL
 echo "synth: timing the netlist at the slow corner"
 sta -no_splash -exit "$work/sta_wc.tcl" > "$work/sta_wc.log" 2>&1 || { tail -20 "$work/sta_wc.log"; exit 1; }
 
-cells=$(grep -E '^ +[0-9]+ +[0-9.]+ +cells$|Number of cells' "$work/reports/asap7/fhd/base/synth_stat.txt" | head -1 | awk '{print $1}')
+stat=$work/reports/asap7/fhd/base/synth_stat.txt
+cells=$(sed -n '/=== design hierarchy ===/,$p' "$stat" | awk '$3 == "fhd_top" {print $1; exit}')
 macros=$(grep -cE '^ *fakeram7_' "$netlist" || true)
 slack=$(grep 'worst setup slack' "$work/sta_wc.log" | awk '{print $NF}')
 tns=$(grep 'total negative setup slack' "$work/sta_wc.log" | awk '{print $NF}')

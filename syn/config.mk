@@ -28,3 +28,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
+
+# Map each module on its own, because mapping the flattened design did not finish in over an hour
+export SYNTH_HIERARCHICAL = 1
