@@ -68,7 +68,7 @@ The figures below were measured in this repository's own runs. Each names the ma
 Each line is a failing check, a missed target, or a part not yet built.
 
 - Route capacity: on the length mix and clustering rule of the capacity test, the 90 percent table needs more words than trie levels 1, 2, 3, 5, 6 and 7 hold (level 2, for example, needs 10,573 words against 2,720 free), so `make capacity` reports NO_SPACE refusals (1,166 of 29,491 inserts at 10 percent scale, where the many small VRFs already exhaust level 2). The per-level split of the node memories has not been rebalanced, and the 96-bit figure of merit is not met. The full-scale runs take about an hour each and have not been completed.
-- Timing: after synthesis the slow-corner worst setup slack is -3,928 ps. The worst path runs from the allocator's link-word write through the update port multiplexers to the write data of the 180 macros of the result memory, unbuffered before placement. Update write data and addresses must be registered near the memories, and the tile select of the deep memories must be registered. No layout (`make pnr`) has been run, and the fast corner has not been timed.
+- Timing: after synthesis the slow-corner worst setup slack is -3,928 ps. The worst path runs from the allocator's link-word write through the update port multiplexers to the write data of the 180 macros of the result memory, unbuffered before placement. Update write data and addresses must be registered near the memories, and the tile select of the deep memories must be registered. No layout has been run (there is no `make pnr` target yet), and the fast corner has not been timed.
 - Area: the 64-entry stash compare synthesizes to about 380,000 cells, half of the logic, because each entry selects its tuple's 312-bit mask through an 8-to-1 multiplexer. Synthesis takes about 70 minutes, most of it in that module.
 - The ACL occupancy margin is thin: over eight seeds of the fhd_aupd unit fills (`make -C dv/unit/aupd run SEEDS='1 2 3 4 5 6 7 8' FILL_SEEDS='1 2 3 4 5 6 7 8'`), the lowest first-spill figure is 85.7 percent for IPv4 and 85.6 percent for IPv6.
 - The `coverage` and `formal` targets are not built yet, so no line, branch or cover-point figure and no SymbiYosys proof exists. The invariants are checked only by concurrent assertions in simulation.
