@@ -71,6 +71,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Timing: after synthesis the slow-corner worst setup slack is -3,928 ps. The worst path runs from the allocator's link-word write through the update port multiplexers to the write data of the 180 macros of the result memory, unbuffered before placement. Update write data and addresses must be registered near the memories, and the tile select of the deep memories must be registered. No layout has been run (there is no `make pnr` target yet), and the fast corner has not been timed.
 - Area: the 64-entry stash compare synthesizes to about 380,000 cells, half of the logic, because each entry selects its tuple's 312-bit mask through an 8-to-1 multiplexer. Synthesis takes about 70 minutes, most of it in that module.
 - The ACL occupancy margin is thin: over eight seeds of the fhd_aupd unit fills (`make -C dv/unit/aupd run SEEDS='1 2 3 4 5 6 7 8' FILL_SEEDS='1 2 3 4 5 6 7 8'`), the lowest first-spill figure is 85.7 percent for IPv4 and 85.6 percent for IPv6.
+- Mutation testing is not in place: no mutant table has been drawn or committed and no mutant runs in CI, although the units' own tests pass.
 - The `coverage` and `formal` targets are not built yet, so no line, branch or cover-point figure and no SymbiYosys proof exists. The invariants are checked only by concurrent assertions in simulation.
 - The before-or-after check accepts any table state up to the last command whose final beat was received, because several commands can wait in the buffers. A result that shows a command early, within that window, would not be caught.
 - The capacity test checks bulk loads through completion status, the route counters and 2,000 spot lookups, not through the reference model, which would take hours at that size.
