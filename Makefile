@@ -7,8 +7,6 @@ RTL_FILES := $(shell cat rtl/fhd.f)
 CHK_FILES := $(wildcard rtl/chk/*.sv)
 TB_FILES := dv/tb/fhd_tb_pkg.sv dv/tb/fhd_tb.sv +define+FHD_REGS_DPI dv/tests/fhd_regs_dpi.c
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh) dv/tests/fhd_regs_dpi.c sw/fhd_regs.h
-FAKERAM_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
-                $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                        --x-assign unique --x-initial unique -O2 -j $(JOBS) --timescale 1ns/1ps
@@ -19,12 +17,12 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-# Lint the shipped build with Verilator and slang
+# Lint the shipped build with Verilator and slang. slang is allowed one waiver: the RAM
+# simulation model seeds its array from an initial block beside its always_ff.
 lint:
 	@echo "lint: verilator -Wall on fhd_top"
 	verilator --lint-only -Wall -f rtl/fhd.f $(CHK_FILES) --top-module fhd_top
 	@echo "lint: slang on fhd_top, default warnings as errors"
-	# The RAM simulation model seeds its array from an initial block beside its always_ff
 	slang -f rtl/fhd.f $(CHK_FILES) --top fhd_top -Werror --allow-dup-initial-drivers
 	@echo "lint: passed"
 
