@@ -1,7 +1,7 @@
 Figurehead-FIB interface specification
 ======================================
 
-Figurehead-FIB (``fhd_top``) looks up one route and one ACL rule for every packet key you offer it. It runs on one clock (``clk``, 360 MHz) with one synchronous active-low reset (``rst_n``). Keys enter on a valid/ready port and each result leaves exactly 40 cycles later, in order, on a port with no backpressure. Tables are changed while lookups run by commands on a 64-bit AXI4-Stream slave, and every command is answered on a 64-bit AXI4-Stream master. Control and status registers sit on an AXI4-Lite slave.
+Figurehead-FIB (``fhd_top``) looks up one route and one ACL rule for every packet key you offer it. It runs on one clock (``clk``, 360 MHz) with one synchronous active-low reset (``rst_n``). Keys enter on a valid/ready port and each result leaves exactly 43 cycles later, in order, on a port with no backpressure. Tables are changed while lookups run by commands on a 64-bit AXI4-Stream slave, and every command is answered on a 64-bit AXI4-Stream master. Control and status registers sit on an AXI4-Lite slave.
 
 The block holds these tables:
 
@@ -136,7 +136,7 @@ Key port
 
 ``key_ready`` is low in one cycle of every six, so you can offer at most five keys in six cycles (300 Mpps at 360 MHz). The low cycle repeats with a fixed period of six from the end of the reset sweep, whether or not keys are offered. ``key_ready`` is also low while ``rst_n`` is low and during the reset sweep. It never depends on ``key_valid``.
 
-The result of a key accepted in cycle *c* is on the result port in cycle *c* + 40, with ``res_valid`` high for that one cycle. Results leave in acceptance order and are never held back, so your consumer must take every result in the cycle it appears.
+The result of a key accepted in cycle *c* is on the result port in cycle *c* + 43, with ``res_valid`` high for that one cycle. Results leave in acceptance order and are never held back, so your consumer must take every result in the cycle it appears.
 
 Route result
 ~~~~~~~~~~~~
@@ -470,7 +470,7 @@ BAD_OPCODE takes precedence over BAD_LENGTH. A packet of any length with an unkn
 Ordering rules
 ~~~~~~~~~~~~~~
 
-Each command changes what lookups return with exactly one write, its publishing write. Two publishing writes are always at least 48 cycles apart, and every lookup reads its tables within 36 cycles of acceptance, so a lookup overlaps at most one publishing write. The completion of a command is presented after its publishing write.
+Each command changes what lookups return with exactly one write, its publishing write. Two publishing writes are always at least 48 cycles apart, and every lookup has made its last table read 38 cycles after acceptance, so a lookup overlaps at most one publishing write. The completion of a command is presented after its publishing write.
 
 Internal moves (copies into fresh memory, cuckoo moves, stash refills, the clearing of an old position, freeing of memory) never change a lookup result.
 
@@ -601,7 +601,7 @@ The occupancy registers count completions: an insert with status OK adds one and
 Pools
 ~~~~~
 
-Node and result memory is handed out in blocks by size class, and POOL_FREE reports the words of each pool that are neither in use, nor waiting to be released, nor held in reserve. Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits, and a reserve block used by a delete is refilled when that delete's old block is released. After reset every POOL_FREE register reads its pool's size less its reserve. A block unlinked by a command is released 64 cycles after that command's publishing write.
+Node and result memory is handed out in blocks by size class, and POOL_FREE reports the words of each pool that are neither in use, nor waiting to be released, nor held in reserve. Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits. When a delete takes the reserve block of class k, the block it unlinks is marked, and when that block is released its first class-k words refill the reserve and the rest return to the free lists in class-sized pieces, so the reserve is whole again 64 cycles after the delete's publishing write. An insert first checks that every pool it needs can supply its block, and an insert that completes NO_SPACE has taken and split nothing, so every POOL_FREE reads as it did before the insert. After reset every POOL_FREE register reads its pool's size less its reserve. A block unlinked by a command is released 64 cycles after that command's publishing write.
 
 .. list-table::
    :header-rows: 1
@@ -693,12 +693,17 @@ The trie key is 66 bits. An IPv6 address supplies its bits [127:62]. An IPv4 add
    * - External bitmap
      - 64
      - Bit c marks child c. At level 10 it marks the /66 prefixes instead.
+   * - /48 bitmap (level 7 only)
+     - 64
+     - Bit c marks the /48 prefix whose six bits below the node are c
    * - Child base
      - 16
      - First child, in the next level's memory. Children are contiguous in bit order.
    * - Result base
      - 19
-     - First result word. Results are contiguous in internal-bit order, followed at level 10 by the /66 results.
+     - First result word. Results are contiguous in internal-bit order, followed at level 7 by the /48 results and at level 10 by the /66 results, each in bit order.
+
+A node row is 162 bits, {internal bitmap, external bitmap, child base, result base}, except at level 7, where the /48 bitmap sits above those fields in a 226-bit row. A /48 prefix is always held in the /48 bitmap of its level-7 node and never as the relative-length-0 prefix of a level-8 node. At level 7 a matching /48 outranks the internal prefixes, and the walk still goes on to level 8 when the child's external bit is set. A level-7 node is removed only when all three of its bitmaps are empty.
 
 A result word is the 20-bit next hop. A VRF root table entry, at index {family, VRF}, is a valid bit and an 11-bit pointer to the level-0 node.
 

@@ -25,10 +25,12 @@ package fhd_alloc_pkg;
       RESULT_ROWS
   };
 
+  // BLOCK_CHECK answers whether a take would be granted, and changes nothing
   typedef enum logic [1:0] {
     BLOCK_TAKE  = 2'd0,
     BLOCK_FREE  = 2'd1,
-    BLOCK_DEFER = 2'd2
+    BLOCK_DEFER = 2'd2,
+    BLOCK_CHECK = 2'd3
   } block_op_e;
 
   // First word of a free block

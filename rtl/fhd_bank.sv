@@ -7,6 +7,7 @@ module fhd_bank
     parameter int unsigned WIDTH = 32,
     parameter int unsigned PORT_ADDR_W = 10,
     parameter int unsigned OFFSET = OFS_PROBE,
+    parameter int unsigned LATENCY = RAM_LATENCY,
     parameter bit SWEPT = 1'b0,
     parameter int unsigned SEED = 1,
     localparam int unsigned ROW_ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1
@@ -31,7 +32,7 @@ module fhd_bank
   logic              ram_we;
   logic [ROW_ADDR_W-1:0] ram_addr;
   logic [WIDTH-1:0]  ram_wdata;
-  logic              read_pending;
+  logic [LATENCY-1:0] read_pending;
 
   // Grant the update port in its own cycle only
   assign update_cycle = (slot.phase == UPDATE_PHASE) && !slot.sweep;
@@ -60,9 +61,11 @@ module fhd_bank
   fhd_ram_sp #(
       .ROWS(ROWS),
       .WIDTH(WIDTH),
+      .LATENCY(LATENCY),
       .SEED(SEED)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en(ram_en),
       .we(ram_we),
       .addr(ram_addr),
@@ -70,16 +73,16 @@ module fhd_bank
       .rdata(rdata)
   );
 
-  // Return update read data one cycle after the grant
+  // Return update read data the memory's latency after the grant
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending <= 1'b0;
+      read_pending <= '0;
     end else begin
-      read_pending <= port.ack && !port.we;
+      read_pending <= {read_pending[LATENCY-2:0], port.ack && !port.we};
     end
   end
 
-  assign port.rvalid = read_pending;
+  assign port.rvalid = read_pending[LATENCY-1];
   assign port.rdata = rdata;
 
 endmodule

@@ -7,14 +7,46 @@ package fhd_pkg;
   localparam int unsigned PHASE_W = 3;
   localparam logic [PHASE_W-1:0] GAP_PHASE = 3'd5;
 
-  // Lookup pipeline offsets, in cycles after the key is accepted
-  localparam int unsigned OFS_ROOT = 1;
-  localparam int unsigned OFS_PROBE = 3;
-  localparam int unsigned OFS_LEVEL0 = 3;
-  localparam int unsigned LEVEL_CYCLES = 3;
-  localparam int unsigned OFS_RESULT = 36;
-  localparam int unsigned OFS_MERGE = 38;
-  localparam int unsigned LOOKUP_LATENCY = 40;
+  // Memory read latency, from a request at the wrapper port to its registered read data. A
+  // memory of more than eight tile groups registers its read data once more across groups.
+  localparam int unsigned TILE_GROUP_TILES = 8;
+  localparam int unsigned RAM_LATENCY = 3;
+  localparam int unsigned RAM_DEEP_LATENCY = 4;
+  localparam int unsigned MACRO_MAX_BITS = 4096;
+  localparam int unsigned SHALLOW_MAX_ROWS = 512;
+  localparam int unsigned SHALLOW_TILE_ROWS = 256;
+  localparam int unsigned SHALLOW_TILE_WIDTH = 256;
+  localparam int unsigned DEEP_TILE_ROWS = 2048;
+  localparam int unsigned DEEP_TILE_WIDTH = 39;
+
+  function automatic int unsigned ram_tile_rows(input int unsigned rows);
+    return (rows <= SHALLOW_MAX_ROWS) ? SHALLOW_TILE_ROWS : DEEP_TILE_ROWS;
+  endfunction
+
+  function automatic int unsigned ram_tile_width(input int unsigned rows);
+    return (rows <= SHALLOW_MAX_ROWS) ? SHALLOW_TILE_WIDTH : DEEP_TILE_WIDTH;
+  endfunction
+
+  // Tile groups stacked in depth, each at most eight tiles of one column
+  function automatic int unsigned ram_groups(input int unsigned rows);
+    int unsigned depth_tiles;
+    depth_tiles = (rows + ram_tile_rows(rows) - 1) / ram_tile_rows(rows);
+    return (depth_tiles + TILE_GROUP_TILES - 1) / TILE_GROUP_TILES;
+  endfunction
+
+  function automatic int unsigned ram_min_latency(input int unsigned rows, input int unsigned width);
+    if (rows * width <= MACRO_MAX_BITS || ram_groups(rows) <= TILE_GROUP_TILES) begin
+      return RAM_LATENCY;
+    end
+    return RAM_DEEP_LATENCY;
+  endfunction
+
+  // Read latency of each table memory
+  localparam int unsigned LAT_ROOT = RAM_LATENCY;
+  localparam int unsigned LAT_NODE = RAM_LATENCY;
+  localparam int unsigned LAT_RESULT = RAM_DEEP_LATENCY;
+  localparam int unsigned LAT_HOST = RAM_LATENCY;
+  localparam int unsigned LAT_ACL = RAM_LATENCY;
 
   // Update ordering
   localparam int unsigned PUBLISH_FENCE = 48;
@@ -83,6 +115,17 @@ package fhd_pkg;
   localparam int unsigned RESULT_BASE_W = 19;
   localparam int unsigned MAX_CHILD_ARRAY = 64;
 
+  // Lookup pipeline offsets, in cycles after the key is accepted. Each offset is the cycle in
+  // which a lookup presents its request at that memory's wrapper port.
+  localparam int unsigned OFS_ROOT = 1;
+  localparam int unsigned OFS_PROBE = 3;
+  localparam int unsigned OFS_LEVEL0 = OFS_ROOT + LAT_ROOT;
+  localparam int unsigned LEVEL_CYCLES = LAT_NODE;
+  localparam int unsigned OFS_RESULT = OFS_LEVEL0 + LEVEL_CYCLES * LEVELS;
+  localparam int unsigned OFS_MERGE = OFS_RESULT + LAT_RESULT;
+  localparam int unsigned MERGE_CYCLES = 2;
+  localparam int unsigned LOOKUP_LATENCY = OFS_MERGE + MERGE_CYCLES;
+
   typedef struct packed {
     logic [INT_BITMAP_W-1:0]  int_bitmap;
     logic [EXT_BITMAP_W-1:0]  ext_bitmap;
@@ -91,6 +134,24 @@ package fhd_pkg;
   } node_t;
 
   localparam int unsigned NODE_W = $bits(node_t);
+
+  // Level-7 nodes add the /48 bitmap above the common fields
+  localparam int unsigned SLASH48_LEVEL = 7;
+  localparam int unsigned SLASH48_BITMAP_W = 64;
+
+  typedef struct packed {
+    logic [SLASH48_BITMAP_W-1:0] slash48_bitmap;
+    node_t                       node;
+  } node7_t;
+
+  localparam int unsigned NODE7_W = $bits(node7_t);
+
+  // Node update ports carry level-7 rows, and other levels use the low NODE_W bits
+  localparam int unsigned NODE_PORT_W = NODE7_W;
+
+  function automatic int unsigned level_width(input int unsigned level);
+    return (level == SLASH48_LEVEL) ? NODE7_W : NODE_W;
+  endfunction
 
   // VRF root table, indexed by {family, vrf}
   localparam int unsigned ROOT_ROWS = 2048;
@@ -106,12 +167,19 @@ package fhd_pkg;
 
   // Node banks, rows per level
   localparam int unsigned NODE_ADDR_W = CHILD_BASE_W;
+`ifdef FHD_REDUCED
+  localparam int unsigned LEVEL_ROWS[LEVELS] = '{
+      256, 256, 256, 256, 256, 256, 256, 256, 256, 256, 256
+  };
+  localparam int unsigned RESULT_ROWS = 2048;
+`else
   localparam int unsigned LEVEL_ROWS[LEVELS] = '{
       2048, 4096, 3072, 6144, 45056, 6144, 5120, 6144, 36864, 6144, 4096
   };
+  localparam int unsigned RESULT_ROWS = 368640;
+`endif
 
   // Result bank
-  localparam int unsigned RESULT_ROWS = 368640;
   localparam int unsigned RESULT_ADDR_W = RESULT_BASE_W;
   localparam int unsigned RESULT_W = NEXT_HOP_W;
 
@@ -127,7 +195,11 @@ package fhd_pkg;
 
   // Host table
   localparam int unsigned HOST_WAYS = 2;
+`ifdef FHD_REDUCED
+  localparam int unsigned HOST_ROWS = 320;
+`else
   localparam int unsigned HOST_ROWS = 10240;
+`endif
   localparam int unsigned HOST_INDEX_W = 14;
   localparam int unsigned HOST_SLOTS = 2;
 
@@ -144,8 +216,13 @@ package fhd_pkg;
   typedef host_slot_t [HOST_SLOTS-1:0] host_row_t;
 
   // Range checkers
+`ifdef FHD_REDUCED
+  localparam int unsigned RANGES = 8;
+`else
   localparam int unsigned RANGES = 64;
+`endif
   localparam int unsigned RANGE_INDEX_W = 6;
+  localparam int unsigned RANGE_SELECT_W = $clog2(RANGES);
 
   typedef enum logic {
     RANGE_SPORT = 1'b0,
@@ -164,11 +241,16 @@ package fhd_pkg;
   } range_ref_t;
 
   // ACL tuples and banks; bank b serves tuple b / 2, way b % 2
+`ifdef FHD_REDUCED
+  localparam int unsigned ACL_TUPLES = 2;
+  localparam int unsigned ACL_ROWS = 160;
+`else
   localparam int unsigned ACL_TUPLES = 8;
+  localparam int unsigned ACL_ROWS = 320;
+`endif
   localparam int unsigned TUPLE_W = 3;
   localparam int unsigned ACL_WAYS = 2;
   localparam int unsigned ACL_BANKS = ACL_TUPLES * ACL_WAYS;
-  localparam int unsigned ACL_ROWS = 320;
   localparam int unsigned ACL_INDEX_W = 9;
   localparam int unsigned ACL_SLOTS = 2;
   localparam int unsigned ACL_PAYLOAD_W = 182;
@@ -265,22 +347,35 @@ package fhd_pkg;
   endfunction
 
   // ACL stash
+`ifdef FHD_REDUCED
+  localparam int unsigned STASH_ENTRIES = 8;
+`else
   localparam int unsigned STASH_ENTRIES = 64;
-  localparam int unsigned STASH_INDEX_W = 6;
-  localparam int unsigned STASH_COUNT_W = 7;
+`endif
+  localparam int unsigned STASH_INDEX_W = $clog2(STASH_ENTRIES);
+  localparam int unsigned STASH_COUNT_W = $clog2(STASH_ENTRIES + 1);
 
+  // Each entry keeps its own copy of its tuple's mask, written with the entry
   typedef struct packed {
-    logic                                valid;
-    logic [TUPLE_W-1:0]                  tuple;
+    logic                                 valid;
+    logic [TUPLE_W-1:0]                   tuple;
     logic [ACL_WAYS-1:0][ACL_INDEX_W-1:0] bucket;
-    acl_rule_t                           rule;
+    acl_key_t                             mask;
+    acl_rule_t                            rule;
   } stash_entry_t;
 
   // H3 hashing
   localparam int unsigned HASH_W = 16;
   localparam int unsigned HOST_HASH_IN_W = VRF_W + ADDR_W;
+  // A hash h selects row (h x 5) >> shift
+  localparam int unsigned BUCKET_MULTIPLIER = 5;
+`ifdef FHD_REDUCED
+  localparam int unsigned ACL_BUCKET_SHIFT = 11;
+  localparam int unsigned HOST_BUCKET_SHIFT = 10;
+`else
   localparam int unsigned ACL_BUCKET_SHIFT = 10;
   localparam int unsigned HOST_BUCKET_SHIFT = 5;
+`endif
 
   // Commands
   typedef enum logic [7:0] {
