@@ -6,6 +6,7 @@ module fhd_bank
     parameter int unsigned ROWS = 1024,
     parameter int unsigned WIDTH = 32,
     parameter int unsigned PORT_ADDR_W = 10,
+    parameter int unsigned PORT_DATA_W = WIDTH,
     parameter int unsigned OFFSET = OFS_PROBE,
     parameter int unsigned LATENCY = RAM_LATENCY,
     parameter bit SWEPT = 1'b0,
@@ -45,7 +46,7 @@ module fhd_bank
     ram_en = lookup_en;
     ram_we = 1'b0;
     ram_addr = ROW_ADDR_W'(lookup_addr);
-    ram_wdata = port.wdata;
+    ram_wdata = WIDTH'(port.wdata);
     if (sweep_write) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
@@ -83,6 +84,6 @@ module fhd_bank
   end
 
   assign port.rvalid = read_pending[LATENCY-1];
-  assign port.rdata = rdata;
+  assign port.rdata = PORT_DATA_W'(rdata);
 
 endmodule

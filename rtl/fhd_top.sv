@@ -89,7 +89,7 @@ module fhd_top
   ) root_port ();
   fhd_bank_if #(
       .ADDR_W(NODE_ADDR_W),
-      .DATA_W(NODE_W)
+      .DATA_W(NODE_PORT_W)
   ) node_port[LEVELS] ();
   fhd_bank_if #(
       .ADDR_W(RESULT_ADDR_W),
