@@ -168,8 +168,9 @@ package fhd_pkg;
   // Node banks, rows per level
   localparam int unsigned NODE_ADDR_W = CHILD_BASE_W;
 `ifdef FHD_REDUCED
+  // Every node pool must still hold its delete reserve of 352 words
   localparam int unsigned LEVEL_ROWS[LEVELS] = '{
-      256, 256, 256, 256, 256, 256, 256, 256, 256, 256, 256
+      512, 512, 512, 512, 512, 512, 512, 512, 512, 512, 512
   };
   localparam int unsigned RESULT_ROWS = 2048;
 `else
