@@ -13,10 +13,10 @@ Units
      - Contents
      - State
    * - ``fhd_key``
-     - Input register, VRF root table, 64 range comparators, tuple masking, H3 hashing for the 16 ACL memories and both host ways
+     - Input register, VRF root table, 64 range comparators, tuple masking, H3 hashing for the 16 ACL memories and both host ways (``fhd_h3_fold``, shared with the update engine)
      - Root table SRAM, tuple masks and range checkers in flops
    * - ``fhd_trie``
-     - Eleven walk stages of three cycles each
+     - Eleven walk stages of three cycles each, with a level-7 stage that also reads the /48 bitmap
      - Node memories of levels 0 to 10
    * - ``fhd_acl``
      - Probes of the 16 ACL memories, masked compare, stash compare, priority resolve, alignment delay
@@ -28,8 +28,8 @@ Units
      - Route commands, with copy-on-write of child and result arrays and one publishing write per command
      - Working registers only
    * - ``fhd_alloc``
-     - Per-pool size-class free lists, bump pointers, block splitting, deferred-free queue
-     - List heads, bump pointers, queue
+     - Per-pool size-class free lists, bump pointers, block splitting, delete reserve, deferred-free queue
+     - List heads, bump pointers, reserve, queue
    * - ``fhd_aupd``
      - Host-route and ACL-rule commands, stash placement, tuple-mask and range-checker writes
      - Per-tuple rule counts
@@ -37,12 +37,12 @@ Units
      - Command buffers and decode, completion queue, AXI4-Lite registers, slot arbiter, reset sweep
      - Counters, control and status registers
 
-Units are connected by SystemVerilog interfaces with modports (``rtl/fhd_*_if.sv``). The top level, ``fhd_top``, has flat ports only.
+Units are connected by SystemVerilog interfaces with modports (``rtl/fhd_*_if.sv``). The top level, ``fhd_top``, has flat ports only. Sizes, offsets and latencies are constants of ``fhd_pkg``, and every unit takes its timing from them.
 
 Lookup pipeline
 ---------------
 
-The cycle in which a key is accepted is cycle 0. Every memory is read by a lookup at a fixed offset from it.
+The cycle in which a key is accepted is cycle 0. Every memory is read by a lookup at a fixed offset from it, and the offset is the cycle in which the lookup presents its request at the memory's wrapper.
 
 .. list-table::
    :header-rows: 1
@@ -50,43 +50,60 @@ The cycle in which a key is accepted is cycle 0. Every memory is read by a looku
    * - Cycle
      - Work
    * - 1
-     - Input register. Root table access. Range compare and tuple masking.
+     - Input register. Root table request. Range compare, tuple masking and the H3 fold of the masked ACL keys and the host key.
    * - 2
-     - Root entry returns. H3 hashes of the masked keys and of the host key.
+     - Bucket scaling (a shift and an add).
    * - 3
-     - Trie level 0, the 16 ACL memories and both host ways are read. The stash is sampled.
-   * - 3 + 3L
-     - Trie level L is read (L = 0 to 10)
-   * - 4 to 9
-     - ACL compare, then priority resolve over four cycles
-   * - 36
-     - The result memory is read at the best-match pointer
-   * - 38, 39
-     - Host override and merge with the ACL verdict, output register
-   * - 40
+     - Requests to the 16 ACL memories and both host ways.
+   * - 4
+     - Root entry returns and trie level 0 is requested. The stash is compared in full.
+   * - 4 + 3L
+     - Trie level L is requested (L = 0 to 10). Its row returns three cycles later and is worked through in that cycle, which requests level L + 1.
+   * - 5, 6
+     - The stash candidates are reduced to four
+   * - 6
+     - ACL rows and host rows return and are compared
+   * - 7 to 9
+     - Priority resolve over the bank and stash candidates
+   * - 37
+     - The result memory is requested at the best-match pointer
+   * - 41, 42
+     - Result word returns. Host override and merge with the ACL verdict, output register.
+   * - 43
      - Result on the port
 
-The trie key is 66 bits. An IPv4 address is placed at bit offset 5, so IPv4 /19 to /24 share one level-4 node and a cluster of /24 routes does not need one node each. Each level reads one node (63-bit internal bitmap, 64-bit external bitmap, child base, result base), finds the longest internal prefix that matches its six key bits, and, if there is one, replaces the best-match pointer with the result base plus the number of internal bits set before it. The next address is the child base plus the number of external bits set below the child index. A walk ends at the first missing child, and later levels do not read their memory. At level 10 the external bitmap marks /66 prefixes, whose results follow the internal ones. The best match travels as a pointer, so the result memory is read once per lookup.
+The trie key is 66 bits. An IPv4 address is placed at bit offset 5, so IPv4 /19 to /24 share one level-4 node and a cluster of /24 routes does not need one node each. Each level reads one node (63-bit internal bitmap, 64-bit external bitmap, child base, result base), finds the longest internal prefix that matches its six key bits, and, if there is one, replaces the best-match pointer with the result base plus the number of internal bits set before it. The next address is the child base plus the number of external bits set below the child index. The child index is decoded into masks one cycle before the row arrives, so the cycle after the read holds only a mask, a carry-save count (``fhd_trie_count``) and a short add on the way to the next level's request. A walk ends at the first missing child, and later levels do not read their memory. At level 10 the external bitmap marks /66 prefixes, whose results follow the internal ones. The best match travels as a pointer, so the result memory is read once per lookup.
 
-The ACL memories are read in the same cycle as trie level 0. Each slot candidate is compared with the key ANDed with its tuple's mask, the two range references are checked against the range vector computed in cycle 1, and the stash is compared in full. Priority resolve takes four cycles because 96 candidates need seven levels of compare-and-select. The verdict then rides a delay line to the merge.
+Level-7 rows carry a third bitmap of 64 bits for IPv6 /48 prefixes, the commonest IPv6 length. Without it every /48 would need a level-8 node of its own. Bit c marks the /48 whose six bits below the node are c, and its result follows the node's internal results in bitmap order, as the /66 results do at level 10, so a level-7 result array holds up to 127 entries. A matching /48 outranks the node's internal prefixes, and the walk still goes on to level 8 when the child exists.
+
+The ACL memories are read with the host ways. Each slot candidate is compared with the key ANDed with its tuple's mask, and the two range references are checked against the range vector computed in cycle 1. The verdict then rides a delay line to the merge.
+
+Memory tiles and timing
+-----------------------
+
+Every memory of more than 4,096 bits is built from ASAP7 fakeram tiles behind ``fhd_ram_sp``: 256-row by 256-bit tiles for memories of at most 512 rows and 2,048-row by 39-bit tiles for deeper ones. The tiles of one column are grouped eight deep. Each group has its own copy of the request registers (address, write data, enable and write enable), placed beside it, so only wire runs from those registers to the tile pins, and the lookup/update multiplexer of ``fhd_bank`` sits in front of them. Read data is registered after the multiplexer of each group. A memory of more than eight groups (the result memory) registers it again after the multiplexer across groups.
+
+A request presented in cycle t therefore returns its read data from a register in cycle t + 3, or t + 4 for the result memory, and a write presented in cycle t lands in its tile in cycle t + 1. These latencies are the constants ``LAT_ROOT``, ``LAT_NODE``, ``LAT_HOST``, ``LAT_ACL`` and ``LAT_RESULT``, which the lookup pipeline and the update engines both use. Memories of at most 4,096 bits are flops with the same latency.
 
 Slots and bank ports
 --------------------
 
-``fhd_ctl`` runs a modulo-6 phase counter and holds ``key_ready`` low in phase 5. A memory read by lookups at offset d therefore never sees a lookup in the cycle whose phase is (5 + d) mod 6, and that cycle is its update cycle. ``fhd_bank`` wraps each memory with this multiplexer. An update engine raises a request on the memory's ``fhd_bank_if`` port and holds it until the update cycle grants it, so every request is served within six cycles. Idle lookup cycles are never given to updates, which keeps the grant pattern independent of traffic.
+``fhd_ctl`` runs a modulo-6 phase counter and holds ``key_ready`` low in phase 5. A memory requested by lookups at offset d therefore never sees a lookup in the cycle whose phase is (5 + d) mod 6, and that cycle is its update cycle. ``fhd_bank`` wraps each memory with this multiplexer and decodes the update cycle one cycle ahead from the phase broadcast, so the broadcast only feeds a register in each bank. An update engine raises a request on the memory's ``fhd_bank_if`` port and holds it until the update cycle grants it, so every request is served within six cycles. Read data returns on the port the memory's latency after the grant. Idle lookup cycles are never given to updates, which keeps the grant pattern independent of traffic.
 
 Route updates
 -------------
 
 ``fhd_rupd`` walks the trie through the update cycles exactly as a lookup would and then changes one word that lookups can reach: a node, a result word or a root table entry. Every new or changed array is first built in freshly allocated memory that no lookup can reach, and the single publishing write links it in. The blocks that the publishing write unlinks go to the deferred-free queue of ``fhd_alloc`` and return to the free lists 64 cycles later, after every lookup that could still read them has left the pipeline.
 
-Publishing writes of successive commands are at least 48 cycles apart. A lookup reads its memories within 36 cycles, so it overlaps at most one publishing write and sees the tables either before or after it. Without this fence, a lookup could read a node before one command and a result word after a later replace, and return a next hop that no table state held.
+Publishing writes of successive commands are at least 48 cycles apart. A lookup has made its last table read 38 cycles after acceptance, so it overlaps at most one publishing write and sees the tables either before or after it. Without this fence, a lookup could read a node before one command and a result word after a later replace, and return a next hop that no table state held.
+
+A /48 insert sets a bit of its level-7 node's /48 bitmap and copies the node's result array with the new result in place. A lone /48 gets a fresh level-7 node, and the path above it, like any other insert below the deepest existing node. Level-8 internal bit 0 is never used. A level-7 node is removed upward only when all three of its bitmaps are empty.
 
 ``fhd_alloc`` keeps one pool per node memory and one for the result memory. Each pool has a bump pointer over memory never used and a LIFO free list per size class, linked through the first word of each free block. Classes 1 to 8 are exact and larger classes are at most 25 percent apart. An allocation takes the exact class, then the bump region, then the smallest larger class that has a free block, which is split: the request gets the head and the tail returns to the free lists in class-sized pieces. Every live block therefore has exactly the size of its class, and a block is freed from its array length alone.
 
-A route delete copies the node's result array without the entry. When the node empties, the parent's child array is copied without it, and this repeats upward while ancestors empty. The root table entry is cleared when the last route of a VRF and family goes. A delete needs a fresh block one class smaller, so every pool except level 0 keeps one reserve block per size class, carved from the top of the pool at reset. A delete takes an ordinary free block first and the reserve only when none fits. The reserve block is refilled from the delete's own old block when that block is released. Released blocks otherwise return whole to their class, and a request waits for a block of its exact class that is about to be released rather than take fresh words from the bump region. Without that rule, every insert and delete of the same route would take fresh words and leave smaller pieces behind.
+A route delete copies the node's result array without the entry. When the node empties, the parent's child array is copied without it, and this repeats upward while ancestors empty. The root table entry is cleared when the last route of a VRF and family goes. A delete needs a fresh block one class smaller, so every pool except level 0 keeps one reserve block per size class, carved from the top of the pool at reset. A delete takes an ordinary free block first and the reserve only when none fits. When it takes reserve class k, the block it unlinks is marked, and on release the first k-class words of that block refill the reserve and the rest return to the free lists. Released blocks otherwise return whole to their class, and a request waits for a block of its exact class that is about to be released rather than take fresh words from the bump region. Without that rule, every insert and delete of the same route would take fresh words and leave smaller pieces behind.
 
-An insert whose allocation fails while blocks of its pool wait in the deferred-free queue waits for their release and tries again. It completes with NO_SPACE only when nothing is waiting, after returning every block it took to the free lists.
+An insert first asks the allocator whether every pool it needs can supply its block, and takes or splits nothing until all can. If a pool cannot while blocks of it wait in the deferred-free queue, the insert waits for their release and asks again. It completes with NO_SPACE only when nothing is waiting, and every pool is then exactly as it was.
 
 Cuckoo tables
 -------------
@@ -95,9 +112,14 @@ Each ACL tuple is a two-way cuckoo table in its own pair of memories, 320 rows o
 
 ``fhd_aupd`` is the only writer of these memories, so it can update a slot by reading and rewriting its row. An insert whose two buckets are full searches breadth-first from both for a bucket with a free slot, reading at most 128 buckets and following paths of at most 32 moves. A flop per ACL bucket marks whether it has a free slot, so the search recognizes a free bucket when it lists it and reaches one level deeper for the same reads. The moves then run from the free bucket backwards, each entry written into its new slot before its old slot is overwritten, so a rule is always present in at least one of its buckets. The new entry is written last, and that write publishes the insert.
 
-A rule for which no path is found goes to the 64-entry stash, which every lookup compares in full against the contents it held when the ACL memories were read. Stash writes are made only in the ACL update cycle, so a lookup never sees a half-finished move between table and stash. When a delete frees a slot, one stash entry that can use it is written into the table before it is cleared from the stash.
+A rule for which no path is found goes to the 64-entry stash. Each stash entry keeps its tuple, both bucket indices and its own copy of the tuple's mask, written with the entry. The copy stays exact because a mask can change only while its tuple holds no rules, and it saves a 312-bit eight-way multiplexer per entry. An entry matches when the key agrees with its stored key on every bit of its mask, its tuple is active for the key's family, and its range checkers hit. Stash writes are made in the ACL memories' update cycle and the stash is compared one cycle after the ACL request, so a lookup sees the stash and the memories after the same writes and never misses a rule that moves between them. When a delete frees a slot, one stash entry that can use it is written into the table before it is cleared from the stash.
 
 Reset
 -----
 
 Reset is synchronous. After reset ``fhd_ctl`` sweeps every row of the root table, the host table and the ACL memories to zero, one row per cycle, while ``key_ready`` and ``s_cmd_tready`` stay low. The node and result memories are never swept, because a word is only read once it has been written and linked.
+
+Reduced-size build
+------------------
+
+The define ``FHD_REDUCED`` selects small tables for layout: 512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers. Every unit keeps its logic, and the command formats are unchanged. It is a build for ``make pnr`` and the gate-level checks only.
