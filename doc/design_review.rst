@@ -1,7 +1,7 @@
 Design review findings
 ======================
 
-The plan of Figurehead-FIB was reviewed against its requirements before the RTL was written, by working concrete cases through it: operations that meet on the same state, full tables, errors and resets in mid-operation, and the budgets recomputed. A second set of cases came from a later reading of the plan. Each finding that held is listed below with its fix and the test or run that covers it. Tests named in backquotes run in ``make test`` unless the row says otherwise.
+The plan of Figurehead-FIB was reviewed against its requirements before the RTL was written, by working concrete cases through it: operations that meet on the same state, full tables, errors and resets in mid-operation, and the budgets recomputed. A second set of cases came from a later reading of the plan, and a third from the changes that added the level-7 /48 bitmap, the registered memory tiles and the stash mask copies. Each finding that held is listed below with its fix and the test or run that covers it. Tests named in backquotes run in ``make test`` unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +49,8 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - ``acl_occupancy`` and ``acl_fill`` with unique rule IDs
    * - Priority resolve over 96 candidates needs seven compare levels, and three 2.78 ns stages hold only six.
      - Low
-     - Resolve takes four cycles, and the latency stays 40.
-     - ``make synth``, which has not completed (see the README's known issues)
+     - Resolve takes several cycles after the compare (three since the stash is reduced to four candidates while the rows are read), and the latency stays within the limit.
+     - ``make synth`` at 360 MHz (see the README for its slack)
    * - An ACL rule of an IPv4 tuple whose mask keeps only protocol and port also matches an IPv6 packet with the same protocol and port, because the masked addresses are zero on both sides. A host route likewise matches an IPv4 key whose padded address equals it.
      - High
      - A tuple's rules, in the memories and in the stash, match only keys of the tuple's family, and a host route matches only IPv6 keys.
@@ -61,9 +61,33 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - The 2,000-flap loop in ``dv/unit/rupd`` (no bump growth, POOL_FREE back to its start), ``route_churn`` (fails on any NO_SPACE)
    * - With the stated length mix at the full rated 327,680 routes, the expected node count exceeds the rows of the node memories and the 28.3 Mbit budget, so banks tuned at 90 percent load could refuse routes below the rating.
      - High
-     - Open. A second bitmap in level-7 nodes marking /48 results would remove most level-8 nodes. The capacity test loads the rated capacity and counts refusals.
-     - The capacity test (``make capacity``). Listed in the README's known issues.
+     - Level-7 nodes carry a /48 bitmap, so a /48 no longer takes a level-8 node, and the memories are sized from the peak pool use of a full prefix-order load.
+     - The capacity test (``make capacity``), outside CI, and ``capacity_small`` in CI. See the README for the figures and their status.
    * - Near 85 percent ACL occupancy a random walk of 32 moves fails in a few percent of inserts, so several rules spill to the stash before the target, and a host-table fill to its rating can meet TABLE_FULL.
      - Medium
      - The search is breadth-first from both buckets over at most 128 buckets, with paths of at most 32 moves, and a free flag per ACL bucket lets it recognize a free bucket without reading it. Without the flags one IPv6 fill spilled at 84.5 percent.
      - ``acl_occupancy``, ``acl_fill``, the fills of ``dv/unit/aupd`` (eight seeds, 85.5 to 89.4 percent, and a host fill to 32,768 routes without TABLE_FULL)
+   * - Result pool full, no free block of class 4 or larger. A delete shrinks a 5-entry array to 4 and takes reserve class 4, and its class-5 block is released to list 5. An insert growing 3 to 4 entries splits that block. The next 5-to-4 delete finds no class-4 block, an empty reserve and no release queued, and waits for ever.
+     - High
+     - A delete that takes reserve class k marks the block it unlinks, and on release that block's first k-class words refill the reserve and the rest go to the free lists.
+     - ``alloc_reserve_refill`` (this sequence at a full pool, the second delete completing OK), the reserve assertions in ``fhd_alloc_chk``
+   * - Memories sized at the prefix-order peak. A random-order load of the same table strands many small blocks, so inserts get NO_SPACE below the rating.
+     - Medium
+     - The rated capacity is stated for the documented mix loaded in prefix order. Random-order and churn loads at 90 percent are measured, and a refusal is listed. No merging is added.
+     - ``make capacity`` (random-order and churn phases print the figure, stranded words and refusals), outside CI
+   * - The result pool's only free block is of class 127. An insert takes a one-entry result block, splitting the 127, and then fails at level 8. It completes NO_SPACE with the tables unchanged, but the 127-word run is gone and a later 126-to-127 insert is refused.
+     - Low
+     - An insert asks the allocator whether every pool can supply its block before it takes or splits anything.
+     - ``alloc_check_first`` (the sequence above through commands, every POOL_FREE read back after the refusal, then the large insert)
+   * - The host ways have 10,240 rows. A sweep that wrote only in the update cycle would take 61,440 cycles, and an access in the first cycle after the stated sweep end would be refused.
+     - Low
+     - The sweep owns every cycle of the swept memories, 10,240 cycles in all.
+     - ``reset_traffic`` (an access on every port in the first cycle after each sweep), the swept-row read assertion in ``fhd_bank_chk``
+   * - Synthesis at full size found update-engine logic running through the port multiplexers to the pins of the result memory's 180 tiles in one cycle (slow-corner slack -3,928 ps before placement).
+     - High
+     - Every memory registers its requests in copies beside each group of at most eight tiles and registers read data per group, with the port multiplexer in front. The lookup latency grows from 40 to 43 cycles, and each trie level keeps three.
+     - ``make synth``, outside CI (see the README)
+   * - The 64-entry stash selected its tuple's 312-bit mask through an eight-way multiplexer per entry and was about half of all logic.
+     - Medium
+     - Each stash entry keeps its own copy of its tuple's mask, written with the entry. The copy stays exact because a mask changes only while its tuple is empty.
+     - ``dv/unit/acl`` (mask copies checked), ``make synth`` (stash cell count)
