@@ -58,9 +58,10 @@ synth:
 	  FHD_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) synth
 	scripts/synth_report.sh $(SYN_WORK)
 
-# Route capacity runs outside CI, scale in percent of the rated tables
+# Route capacity runs outside CI, scale in percent of the rated tables. capacity_full loads the
+# whole rated table in prefix order, capacity_churn loads 90 percent in random order and churns it.
 CAPACITY_SCALE ?= 100
-CAPACITY_TESTS := capacity capacity_full capacity_churn
+CAPACITY_TESTS ?= capacity_full capacity_churn
 
 capacity: tb
 	@mkdir -p $(BUILD)/capacity

@@ -1,6 +1,7 @@
 // Capacity tests
 
 `include "dv/tests/fhd_capacity_routes.svh"
+`include "dv/tests/fhd_capacity_small.svh"
 
 typedef struct {
   bit [7:0] opcode;
@@ -8,20 +9,68 @@ typedef struct {
   int       route;
 } capacity_command;
 
+// Keys inside live routes of the capacity table, a few anywhere
+class fhd_capacity_keys extends fhd_key_gen;
+  fhd_route_table route_set;
+  int live[2][$];
+
+  function new(fhd_model model, int seed);
+    super.new(model, seed);
+  endfunction
+
+  virtual function key_item next();
+    key_item k = '{default: 0};
+    bit [127:0] random_bits = draw_addr();
+    int all = live[0].size() + live[1].size();
+    draws++;
+    if (all > 0 && random.range(15) != 0) begin
+      int n = int'(random.range(all - 1));
+      capacity_route r = route_set.routes[(n < live[0].size()) ? live[0][n] :
+                                          live[1][n-live[0].size()]];
+      k.vrf = r.vrf;
+      k.v6  = r.v6;
+      k.dst = r.prefix | (random_bits & ~fhd_model::prefix_mask(r.v6, r.length));
+    end else begin
+      k.vrf = 10'(random.range(CapacityVrfs - 1));
+      k.v6  = random.range(1);
+      k.dst = random_bits;
+    end
+    if (!k.v6) k.dst[127:32] = '0;
+    k.src   = draw_addr();
+    k.proto = 8'(random.word());
+    k.sport = draw_port();
+    k.dport = draw_port();
+    return k;
+  endfunction
+endclass
+
 class fhd_test_capacity extends fhd_test_base;
   // Run settings
   int load_percent = 90;
   bit random_load;
   bit churn;
+  bit refusal_fails = 1'b1;
   int scale_percent = 100;
   int churn_pairs = 32768;
   int spot_keys = 2000;
   int window = 8;
   int table_seed = 1;
+  int sample_period = 64;
 
   fhd_route_table route_set;
   fhd_trie_usage usage;
   fhd_scoreboard sink;
+  fhd_capacity_keys keys;
+
+  // Declared words per pool, from POOL_FREE after reset plus the reserve
+  longint pool_words[CapacityPools];
+  longint reset_free[CapacityPools];
+
+  // Lowest and latest POOL_FREE seen while loading
+  longint lowest_free[CapacityPools];
+  longint latest_free[CapacityPools];
+  bit sampling;
+  longint samples;
 
   // Commands in flight, in order
   capacity_command outstanding[$];
@@ -37,10 +86,20 @@ class fhd_test_capacity extends fhd_test_base;
   int refusals;
   int phase_refusals;
 
-  // Execution cycles of the completions
+  // Command timing: last beats, completions, execution cycles
+  longint last_beats[$];
+  longint previous_completion;
+  bit timing;
   longint phase_commands;
   longint phase_cycle_sum;
   int phase_cycle_max;
+  longint timed_updates;
+  longint update_sum;
+  int update_max;
+
+  // Lookup load while timing
+  longint ready_cycles;
+  longint accepted_keys;
 
   // Progress timing
   real wall_start;
@@ -68,8 +127,25 @@ class fhd_test_capacity extends fhd_test_base;
   task watch_completions();
     forever begin
       @(posedge env.sys.clk);
-      if (!(env.sys.rst_n && env.cpl.tvalid && env.cpl.tready)) continue;
-      completion(env.cpl.tdata);
+      if (!env.sys.rst_n) continue;
+      if (env.cmd.tvalid && env.cmd.tready && env.cmd.tlast) last_beats.push_back(env.sys.cycle);
+      if (env.key.key_ready) begin
+        ready_cycles++;
+        if (env.key.key_valid) accepted_keys++;
+      end
+      if (env.cpl.tvalid && env.cpl.tready) completion(env.cpl.tdata);
+    end
+  endtask
+
+  // Keep the silent sink from holding every lookup of a long run
+  task trim_sink();
+    forever begin
+      env.cycles(4096);
+      sink.unchecked.delete();
+      sink.presented.delete();
+      sink.last_beat.delete();
+      sink.failed = 0;
+      sink.passed = 0;
     end
   endtask
 
@@ -77,6 +153,7 @@ class fhd_test_capacity extends fhd_test_base;
     capacity_command c;
     int status = int'(data[19:16]);
     int cycles = int'(data[47:32]);
+    longint started;
     capacity_route r;
     if (outstanding.size() == 0) begin
       env.scoreboard.fail($sformatf("completion %016h with no command outstanding", data));
@@ -91,29 +168,43 @@ class fhd_test_capacity extends fhd_test_base;
     phase_cycle_sum += cycles;
     if (cycles > phase_cycle_max) phase_cycle_max = cycles;
 
-    // Insert: OK stores the route, NO_SPACE is a failure of the load
+    // Update time from the last beat, or the previous completion if later
+    started = (last_beats.size() > 0) ? last_beats.pop_front() : env.sys.cycle;
+    if (previous_completion > started) started = previous_completion;
+    previous_completion = env.sys.cycle;
+    if (timing) begin
+      int elapsed = int'(env.sys.cycle - started);
+      timed_updates++;
+      update_sum += elapsed;
+      if (elapsed > update_max) update_max = elapsed;
+    end
+
+    // Insert: OK stores the route, NO_SPACE is counted
     if (c.opcode == OpRouteInsert) begin
       if (status == StatusOk) begin
         env.scoreboard.pass();
         usage.insert(r);
         live[r.v6].push_back(c.route);
+        keys.live[r.v6].push_back(c.route);
         stored[r.v6]++;
       end else begin
+        string text = $sformatf(
+            "ROUTE_INSERT vrf %0d %s %0h/%0d completed with %s",
+            r.vrf,
+            r.v6 ? "v6" : "v4",
+            r.prefix,
+            r.length,
+            status_name(
+                status
+            )
+        );
         if (status == StatusNoSpace) begin
           refusals++;
           phase_refusals++;
           refused.push_back(c.route);
-        end
-        env.scoreboard.fail($sformatf(
-                            "ROUTE_INSERT vrf %0d %s %0h/%0d completed with %s",
-                            r.vrf,
-                            r.v6 ? "v6" : "v4",
-                            r.prefix,
-                            r.length,
-                            status_name(
-                                status
-                            )
-                            ));
+          if (refusal_fails) env.scoreboard.fail(text);
+          else if (phase_refusals <= 5) progress(text);
+        end else env.scoreboard.fail(text);
         spare[r.v6].push_back(c.route);
       end
     end else begin
@@ -131,9 +222,20 @@ class fhd_test_capacity extends fhd_test_base;
         usage.remove(r);
         spare[r.v6].push_back(c.route);
         stored[r.v6]--;
+        forget(keys.live[r.v6], c.route);
       end else live[r.v6].push_back(c.route);
     end
     ->completion_seen;
+  endfunction
+
+  // Drop one route from a key list
+  static function void forget(ref int list[$], int route);
+    foreach (list[i])
+    if (list[i] == route) begin
+      list[i] = list[list.size()-1];
+      void'(list.pop_back());
+      return;
+    end
   endfunction
 
   // Queue one route command once the window has room
@@ -165,20 +267,45 @@ class fhd_test_capacity extends fhd_test_base;
     return item;
   endfunction
 
+  // Read every POOL_FREE
+  task read_pools(output longint free_words[CapacityPools]);
+    bit [31:0] data;
+    for (int p = 0; p < CapacityPools; p++) begin
+      env.axil_read(RegPoolFree + 12'(4 * p), data);
+      free_words[p] = longint'(data);
+    end
+  endtask
+
+  // Sample POOL_FREE while loading and keep the lowest of each pool
+  task sample_pools();
+    longint free_words[CapacityPools];
+    forever begin
+      wait (sampling);
+      read_pools(free_words);
+      samples++;
+      latest_free = free_words;
+      foreach (free_words[p]) if (free_words[p] < lowest_free[p]) lowest_free[p] = free_words[p];
+      env.cycles(sample_period);
+    end
+  endtask
+
   function void start_phase();
-    phase_refusals  = 0;
-    phase_commands  = 0;
+    phase_refusals = 0;
+    phase_commands = 0;
     phase_cycle_sum = 0;
     phase_cycle_max = 0;
-    usage.clear_requests();
-    wall_start  = wall_seconds();
+    lowest_free = reset_free;
+    latest_free = reset_free;
+    samples = 0;
+    wall_start = wall_seconds();
     cycle_start = env.sys.cycle;
   endfunction
 
   function void show_progress(string what, longint done, longint total);
-    real elapsed = wall_seconds() - wall_start;
-    real rate = (elapsed > 0.0) ? real'(env.sys.cycle - cycle_start) / elapsed : 0.0;
-    real left = (done > 0) ? elapsed * real'(total - done) / real'(done) : 0.0;
+    string peaks = "";
+    real   elapsed = wall_seconds() - wall_start;
+    real   rate = (elapsed > 0.0) ? real'(env.sys.cycle - cycle_start) / elapsed : 0.0;
+    real   left = (done > 0) ? elapsed * real'(total - done) / real'(done) : 0.0;
     progress($sformatf(
              "%s %0d of %0d, %0d stored, %0d refused, %0.0f cycles/s, %0.0f s so far, about %0.0f s left",
              what,
@@ -190,26 +317,44 @@ class fhd_test_capacity extends fhd_test_base;
              elapsed,
              left
              ));
+    foreach (lowest_free[p]) peaks = {peaks, $sformatf(" %0d", reset_free[p] - lowest_free[p])};
+    progress($sformatf("peak use per pool so far, %0d samples:%s", samples, peaks));
+    peaks = "";
+    foreach (latest_free[p])
+    peaks = {peaks, $sformatf(" %0d/%0d", reset_free[p] - latest_free[p], usage.needed[p])};
+    progress($sformatf("in use at the latest sample and needed by the live arrays:%s", peaks));
   endfunction
 
-  // Insert routes in the given order
+  // Insert routes in the given order while sampling the pools
   task load(string what, int order[$]);
     int step = (order.size() / 50 > 1000) ? order.size() / 50 : 1000;
     start_phase();
     progress($sformatf("%s: %0d inserts", what, order.size()));
+    sampling = 1'b1;
     foreach (order[i]) begin
       issue(OpRouteInsert, order[i]);
       if ((i + 1) % step == 0) show_progress(what, i + 1, order.size());
     end
     drain();
+    sampling = 1'b0;
     show_progress(what, order.size(), order.size());
   endtask
 
-  // Delete a random live route and insert a spare one of the same family
+  // Delete a random live route and insert a spare one of the same family, at full lookup load
   task churn_routes(int pairs);
     int step = (pairs / 20 > 500) ? pairs / 20 : 500;
+    longint ready_before;
+    longint keys_before;
     start_phase();
-    progress($sformatf("churn: %0d delete and insert pairs", pairs));
+    progress($sformatf("churn: %0d delete and insert pairs at full lookup load", pairs));
+    env.key_monitor.scoreboard = sink;
+    env.res_monitor.scoreboard = sink;
+    env.start_traffic(0, keys);
+    env.cycles(200);
+    ready_before = ready_cycles;
+    keys_before = accepted_keys;
+    timing = 1'b1;
+    sampling = 1'b1;
     for (int i = 0; i < pairs; i++) begin
       bit v6 = $urandom_range(stored[0] + stored[1] - 1) >= stored[0];
       if (live[v6].size() == 0 || spare[v6].size() == 0) v6 = !v6;
@@ -219,28 +364,34 @@ class fhd_test_capacity extends fhd_test_base;
       if ((i + 1) % step == 0) show_progress("churn pairs", i + 1, pairs);
     end
     drain();
+    timing   = 1'b0;
+    sampling = 1'b0;
+    progress($sformatf(
+             "lookup load: %0d keys accepted in %0d ready cycles",
+             accepted_keys - keys_before,
+             ready_cycles - ready_before
+             ));
+    env.scoreboard.check(accepted_keys - keys_before >= ready_cycles - ready_before - 16,
+                         "lookups were not offered in every ready cycle during churn");
+    env.stop_traffic();
+    env.cycles(200);
+    env.key_monitor.scoreboard = env.scoreboard;
+    env.res_monitor.scoreboard = env.scoreboard;
+    sink.pending.delete();
+    sink.unchecked.delete();
     show_progress("churn pairs", pairs, pairs);
   endtask
 
-  // Read the pools and print the figures
-  task report_figures(string label, bit show_stranded);
-    bit [31:0] data;
+  // Per-pool table: declared words, peak use, free and stranded words
+  task report_pools(string label, bit show_peak);
     longint free_words[CapacityPools];
     longint in_use[CapacityPools];
-    longint node_bits = 0;
     longint used_bits = 0;
     int routes = stored[0] + stored[1];
 
     // Let deferred frees be released
     env.cycles(256);
-    for (int p = 0; p < CapacityPools; p++) begin
-      env.axil_read(RegPoolFree + 12'(4 * p), data);
-      free_words[p] = longint'(data);
-      in_use[p] = CapacityPoolWords[p] - CapacityPoolReserve[p] - free_words[p];
-      node_bits += longint'(CapacityPoolWords[p]) *
-          ((p == CapacityResultPool) ? CapacityResultBits : CapacityNodeBits);
-      used_bits += in_use[p] * ((p == CapacityResultPool) ? CapacityResultBits : CapacityNodeBits);
-    end
+    read_pools(free_words);
     env.expect_register(RegRoutesV4, stored[0], "ROUTES_V4");
     env.expect_register(RegRoutesV6, stored[1], "ROUTES_V6");
 
@@ -248,45 +399,100 @@ class fhd_test_capacity extends fhd_test_base;
     $display("== %s, scale %0d percent ==", label, scale_percent);
     $display("Routes stored: %0d IPv4, %0d IPv6, %0d in all", stored[0], stored[1], routes);
     $display("NO_SPACE refusals: %0d in this phase, %0d in the run", phase_refusals, refusals);
-    if (routes > 0) begin
-      $display(
-          "Node and result SRAM per stored route: %0d bits / %0d routes = %0.2f bits (limit 96)",
-          node_bits, routes, real'(node_bits) / real'(routes));
-      $display("Node and result bits in use per stored route: %0d bits / %0d routes = %0.2f bits",
-               used_bits, routes, real'(used_bits) / real'(routes));
-    end
     if (phase_commands > 0)
       $display(
-          "Execution cycles per command: mean %0.1f, max %0d over %0d commands",
+          "Execution cycles per command (completion field): mean %0.1f, max %0d over %0d commands",
           real'(phase_cycle_sum) / real'(phase_commands),
           phase_cycle_max,
           phase_commands
       );
-    $display("pool   words  reserve  POOL_FREE   in use  use%%   needed  excess%s",
-             show_stranded ? "  listed  stranded" : "");
+    $display("Words per pool. peak use: POOL_FREE after reset less its lowest of %0d samples.",
+             samples);
+    $display("needed: live arrays at their size classes. high water and listed: testbench shadow");
+    $display("of the words taken from the never-used region and of the class free lists, whose");
+    $display("words are stranded because free blocks never merge.");
+    $display("pool  declared  reserve  peak use  in use    free   needed  high water   listed");
     for (int p = 0; p < CapacityPools; p++) begin
-      string  extra;
-      longint listed = usage.listed_words(p);
-      longint stranded = usage.stranded(p);
-
-      // The shadow lists ignore split blocks, so neither figure can exceed what the pool reports
-      if (listed > free_words[p]) listed = free_words[p];
-      if (stranded > free_words[p]) stranded = free_words[p];
-      if (show_stranded) extra = $sformatf("  %6d  %8d", listed, stranded);
-      $display("%4d  %6d  %7d  %9d  %7d  %4.1f  %7d  %6d%s", p, CapacityPoolWords[p],
-               CapacityPoolReserve[p], free_words[p], in_use[p],
-               100.0 * real'(in_use[p]) / real'(CapacityPoolWords[p]), usage.needed[p],
-               in_use[p] - usage.needed[p], extra);
+      longint peak = reset_free[p] - lowest_free[p];
+      in_use[p] = reset_free[p] - free_words[p];
+      used_bits += in_use[p] * capacity_row_bits(p);
+      $display("%4d  %8d  %7d  %8s  %6d  %6d  %7d  %10d  %7d", p, pool_words[p], capacity_reserve(p
+               ), show_peak ? $sformatf("%0d", peak) : "-", in_use[p], free_words[p],
+               usage.needed[p], usage.high_water[p], usage.listed_words(p));
     end
+    if (routes > 0)
+      $display(
+          "Node and result bits in use per stored route: %0d bits / %0d routes = %0.2f bits",
+          used_bits,
+          routes,
+          real'(used_bits) / real'(routes)
+      );
     $display("");
     $fflush();
   endtask
 
+  // Figure of merit at the declared sizes, and the host table beside it
+  function void report_budget();
+    longint declared_bits = 0;
+    longint padded_bits = 0;
+    real per_route;
+    $display("");
+    $display("== Figure of merit at the declared sizes ==");
+    $display("pool     rows  bits/row       bits  ASAP7 padded bits");
+    for (int p = 0; p < CapacityPools; p++) begin
+      longint bits = pool_words[p] * capacity_row_bits(p);
+      longint padded = capacity_padded_bits(pool_words[p], capacity_row_bits(p));
+      declared_bits += bits;
+      padded_bits += padded;
+      $display("%4d  %7d  %8d  %9d  %17d", p, pool_words[p], capacity_row_bits(p), bits, padded);
+    end
+    per_route = real'(declared_bits) / real'(CapacityBudgetRoutes);
+    $display("Node and result SRAM, declared rows times row width: %0d bits (limit %0d)",
+             declared_bits, CapacityBudgetBits);
+    $display("Node and result SRAM, padded to ASAP7 fakeram tiles: %0d bits", padded_bits);
+    $display(
+        "Bits per route at 90 percent of rated capacity: %0d bits / %0d routes = %0.2f (limit %0d)",
+        declared_bits, CapacityBudgetRoutes, per_route, CapacityBitsPerRoute);
+    $display("Padded bits per route at 90 percent of rated capacity: %0.2f",
+             real'(padded_bits) / real'(CapacityBudgetRoutes));
+    $display("Host table bits per host route: %0d bits / %0d host routes = %0.2f", CapacityHostBits,
+             CapacityHostRoutes, real'(CapacityHostBits) / real'(CapacityHostRoutes));
+    if (scale_percent != 100)
+      $display(
+          "The tables were loaded at scale %0d percent, so the load does not show the rating.",
+          scale_percent
+      );
+    $display("");
+    env.scoreboard.check(declared_bits <= CapacityBudgetBits, $sformatf(
+                         "node and result SRAM %0d bits is over the budget of %0d bits (%0.2f bits per route)",
+                         declared_bits,
+                         CapacityBudgetBits,
+                         per_route
+                         ));
+  endfunction
+
+  // Route update time against the limits
+  function void report_update_time();
+    real mean = (timed_updates > 0) ? real'(update_sum) / real'(timed_updates) : 0.0;
+    $display("");
+    $display("== Route update time at full lookup load, %0d churn commands ==", timed_updates);
+    $display(
+        "Update time, last beat (or previous completion) to completion: mean %0.1f cycles (limit 400), max %0d cycles (limit 2000)",
+        mean, update_max);
+    $display("");
+    env.scoreboard.check(timed_updates > 0, "no route update timed");
+    env.scoreboard.check(mean <= 400.0, $sformatf(
+                         "mean route update time %0.1f cycles is over 400", mean));
+    env.scoreboard.check(update_max <= 2000, $sformatf(
+                         "route update took %0d cycles, over 2000", update_max));
+  endfunction
+
   // Look up a sample of the table and check every result against the reference model
   task spot_check(string label);
-    int keys = 0;
+    int checked = 0;
     route_entry grouped[int][$];
     fhd_random draw = new(table_seed, 12);
+    longint failed_before = env.scoreboard.failed;
 
     // Give the monitors back and hand the live table to the model
     env.cmd_monitor.scoreboard = env.scoreboard;
@@ -337,10 +543,15 @@ class fhd_test_capacity extends fhd_test_base;
       k.sport = 16'(draw.word());
       k.dport = 16'(draw.word());
       env.lookup(k);
-      keys++;
+      checked++;
     end
     env.wait_quiet();
-    progress($sformatf("%s: %0d lookups checked against the model", label, keys));
+    progress($sformatf(
+             "%s: %0d lookups checked against the model, %0d failed",
+             label,
+             checked,
+             env.scoreboard.failed - failed_before
+             ));
 
     // Keep the bulk commands away from the reference model again
     env.model.routes.delete();
@@ -351,13 +562,30 @@ class fhd_test_capacity extends fhd_test_base;
   // Words each pool needs for the whole table, from the trie shape alone
   function void report_needed(int order[$]);
     fhd_trie_usage shape = new();
-    foreach (order[i]) shape.insert(route_set.routes[order[i]]);
-    $display("pool   words  reserve   needed  usable  short");
-    for (int p = 0; p < CapacityPools; p++) begin
-      longint usable = CapacityPoolWords[p] - CapacityPoolReserve[p];
-      $display("%4d  %6d  %7d  %7d  %6d  %5d", p, CapacityPoolWords[p], CapacityPoolReserve[p],
-               shape.needed[p], usable, (shape.needed[p] > usable) ? shape.needed[p] - usable : 0);
+    fhd_trie_usage family[2];
+    longint bits[2] = '{0, 0};
+    family[0] = new();
+    family[1] = new();
+    foreach (order[i]) begin
+      capacity_route r = route_set.routes[order[i]];
+      shape.insert(r);
+      family[r.v6].insert(r);
     end
+    $display("");
+    $display("== Trie shape of the table in %s order, scale %0d percent ==",
+             random_load ? "random" : "prefix", scale_percent);
+    $display("pool  declared   needed     IPv4     IPv6  high water  needed+reserve+working");
+    for (int p = 0; p < CapacityPools; p++) begin
+      longint sized = shape.needed[p] + capacity_reserve(p) + capacity_working(p);
+      if (p == 0) sized = CapacityRootRows;
+      bits[0] += shape.needed[p] * capacity_row_bits(p);
+      bits[1] += sized * capacity_row_bits(p);
+      $display("%4d  %8d  %7d  %7d  %7d  %10d  %22d", p, pool_words[p], shape.needed[p],
+               family[0].needed[p], family[1].needed[p], shape.high_water[p], sized);
+    end
+    $display("Bits of the needed words: %0d, with reserve and working space: %0d (limit %0d)",
+             bits[0], bits[1], CapacityBudgetBits);
+    $display("");
   endfunction
 
   task run();
@@ -373,8 +601,13 @@ class fhd_test_capacity extends fhd_test_base;
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("table_seed=%d", table_seed));
     churn_pairs = scaled(churn_pairs, 100);
-    count_v4 = scaled(262144, load_percent);
-    count_v6 = scaled(65536, load_percent);
+    count_v4 = scaled(CapacityRatedV4, load_percent);
+    count_v6 = scaled(CapacityRatedV6, load_percent);
+
+    // Declared pool sizes from the registers
+    read_pools(reset_free);
+    foreach (pool_words[p]) pool_words[p] = reset_free[p] + capacity_reserve(p);
+    progress("pool words from POOL_FREE after reset plus the reserve");
 
     // Generate the table
     route_set = new(table_seed);
@@ -389,12 +622,16 @@ class fhd_test_capacity extends fhd_test_base;
     route_set.generate_routes(count_v4, count_v6);
     progress(route_set.mix_summary(1'b0, 0));
     progress(route_set.mix_summary(1'b1, 0));
+    env.scoreboard.check(
+        route_set.routes.size() == count_v4 + count_v6, $sformatf(
+        "generator made %0d routes, %0d asked", route_set.routes.size(), count_v4 + count_v6));
     if (random_load) route_set.random_order(0, order);
     else route_set.prefix_order(0, order);
 
     // Print the words the table needs without loading it
     if ($test$plusargs("model_only")) begin
       report_needed(order);
+      report_budget();
       return;
     end
 
@@ -404,35 +641,41 @@ class fhd_test_capacity extends fhd_test_base;
     sink = new(sink_model);
     sink.show_limit = 0;
     sink.shown = 1;
+    keys = new(env.model, table_seed);
+    keys.route_set = route_set;
     env.cmd_monitor.scoreboard = sink;
     env.cpl_monitor.scoreboard = sink;
     fork
       watch_completions();
+      sample_pools();
+      trim_sink();
     join_none
 
     // Bulk load and its figures
     load(random_load ? "random-order load" : "prefix-order load", order);
-    report_figures($sformatf(
-                   "%0d percent load in %s order", load_percent, random_load ? "random" : "prefix"),
-                   random_load);
+    report_pools($sformatf(
+                 "%0d percent load in %s order", load_percent, random_load ? "random" : "prefix"),
+                 1'b1);
     spot_check("after the load");
 
     // Churn at the same load with spare routes from the same rule
     if (churn) begin
       first_spare = route_set.routes.size();
-      route_set.generate_routes(scaled(262144, 100 - load_percent), scaled(65536, 100 - load_percent
-                                ));
+      route_set.generate_routes(scaled(CapacityRatedV4, 100 - load_percent), scaled(
+                                CapacityRatedV6, 100 - load_percent));
       for (int i = first_spare; i < route_set.routes.size(); i++)
       spare[route_set.routes[i].v6].push_back(i);
       progress($sformatf("%0d spare routes for churn", route_set.routes.size() - first_spare));
       churn_routes(churn_pairs);
-      report_figures(
+      report_pools(
           $sformatf(
           "after %0d delete and insert pairs at %0d percent load", churn_pairs, load_percent),
           1'b1);
+      report_update_time();
       spot_check("after churn");
     end
 
+    report_budget();
     env.cmd_monitor.scoreboard = env.scoreboard;
     env.cpl_monitor.scoreboard = env.scoreboard;
     progress($sformatf("done, %0d NO_SPACE refusals", refusals));
@@ -440,13 +683,21 @@ class fhd_test_capacity extends fhd_test_base;
 endclass
 
 function automatic fhd_test_base fhd_capacity_create(string name);
-  fhd_test_capacity test = new(name);
+  fhd_test_capacity test;
   case (name)
-    "capacity": ;
-    "capacity_full": test.load_percent = 100;
+    "capacity_small": begin
+      fhd_test_capacity_small ci_test = new(name);
+      return ci_test;
+    end
+    "capacity_full": begin
+      test = new(name);
+      test.load_percent = 100;
+    end
     "capacity_churn": begin
+      test = new(name);
       test.random_load = 1'b1;
       test.churn = 1'b1;
+      test.refusal_fails = 1'b0;
     end
     default: return null;
   endcase

@@ -276,39 +276,18 @@ class fhd_route_table;
   endfunction
 endclass
 
-// Pool sizes, delete reserves and block size classes
+// Pools, row widths, delete reserves and size classes of the specification
 localparam int CapacityPools = 12;
 localparam int CapacityResultPool = 11;
+localparam int CapacitySlash48Level = 7;
 localparam int CapacityNodeBits = 162;
+localparam int CapacityNode7Bits = 226;
 localparam int CapacityResultBits = 20;
-localparam int CapacityPoolWords[CapacityPools] = '{
-    2048,
-    4096,
-    3072,
-    6144,
-    45056,
-    6144,
-    5120,
-    6144,
-    36864,
-    6144,
-    4096,
-    368640
-};
-localparam int CapacityPoolReserve[CapacityPools] = '{
-    0,
-    352,
-    352,
-    352,
-    352,
-    352,
-    352,
-    352,
-    352,
-    352,
-    352,
-    663
-};
+localparam int CapacityLevelReserve = 352;
+localparam int CapacityResultReserve = 663;
+localparam int CapacityRootRows = 2048;
+localparam int CapacityLargestChildClass = 66;
+localparam int CapacityLargestResultClass = 127;
 localparam int CapacityClasses = 22;
 localparam int CapacityClassWords[CapacityClasses] = '{
     1,
@@ -335,25 +314,68 @@ localparam int CapacityClassWords[CapacityClasses] = '{
     127
 };
 
-// Trie shape of the live table: the words its arrays need, and a shadow of the class free lists
+// Budget of the figure of merit: 96 bits per route at 90 percent of 256K IPv4 and 64K IPv6
+localparam int CapacityRatedV4 = 262144;
+localparam int CapacityRatedV6 = 65536;
+localparam longint CapacityBudgetRoutes = 294912;
+localparam longint CapacityBudgetBits = 28311552;
+localparam int CapacityBitsPerRoute = 96;
+
+// Host table: two ways of 10,240 rows of two 159-bit slots, rated for 32K host routes
+localparam longint CapacityHostBits = 2 * 10240 * 318;
+localparam longint CapacityHostRoutes = 32768;
+
+// ASAP7 fakeram tiles: 256 x 256 for memories of at most 512 rows, else 2,048 x 39
+localparam int CapacityShallowRows = 512;
+localparam int CapacityShallowTileRows = 256;
+localparam int CapacityShallowTileWidth = 256;
+localparam int CapacityDeepTileRows = 2048;
+localparam int CapacityDeepTileWidth = 39;
+
+function automatic int capacity_row_bits(int pool);
+  if (pool == CapacityResultPool) return CapacityResultBits;
+  if (pool == CapacitySlash48Level) return CapacityNode7Bits;
+  return CapacityNodeBits;
+endfunction
+
+function automatic int capacity_reserve(int pool);
+  if (pool == 0) return 0;
+  return (pool == CapacityResultPool) ? CapacityResultReserve : CapacityLevelReserve;
+endfunction
+
+// Largest block one update takes from a pool
+function automatic int capacity_working(int pool);
+  if (pool == 0) return 1;
+  return (pool == CapacityResultPool) ? CapacityLargestResultClass : CapacityLargestChildClass;
+endfunction
+
+// Bits of one memory once padded to whole fakeram tiles
+function automatic longint capacity_padded_bits(longint rows, int width);
+  longint tile_rows = (rows <= CapacityShallowRows) ? CapacityShallowTileRows : CapacityDeepTileRows;
+  longint tile_width = (rows <= CapacityShallowRows) ? CapacityShallowTileWidth :
+      CapacityDeepTileWidth;
+  longint depth = (rows + tile_rows - 1) / tile_rows;
+  longint columns = (longint'(width) + tile_width - 1) / tile_width;
+  return depth * tile_rows * columns * tile_width;
+endfunction
+
+// Trie shape of the live table, and a shadow of the class free lists
 class fhd_trie_usage;
   int subtree[bit [74:0]];
   int results[bit [74:0]];
   int children[bit [74:0]];
   longint needed[CapacityPools];
 
-  // Shadow free lists: a request takes a listed block of its class, else fresh words
+  // Words taken from the never-used region, and free blocks per class
+  longint high_water[CapacityPools];
   longint listed[CapacityPools][CapacityClasses];
-  longint requests[CapacityPools][CapacityClasses];
 
   function new();
-    foreach (needed[p]) needed[p] = 0;
+    foreach (needed[p]) begin
+      needed[p] = 0;
+      high_water[p] = 0;
+    end
     foreach (listed[p, c]) listed[p][c] = 0;
-    clear_requests();
-  endfunction
-
-  function void clear_requests();
-    foreach (requests[p, c]) requests[p][c] = 0;
   endfunction
 
   static function int class_index(int entries);
@@ -374,30 +396,40 @@ class fhd_trie_usage;
     return r.v6 ? r.length : r.length + 5;
   endfunction
 
+  // Level whose node holds the route: a /48 sits in the /48 bitmap of its level-7 node
+  static function int leaf_level(capacity_route r);
+    int t = trie_length(r);
+    if (r.v6 && r.length == 48) return CapacitySlash48Level;
+    return (t >= 66) ? 10 : t / 6;
+  endfunction
+
   static function bit [74:0] node_id(capacity_route r, int level);
     bit [65:0] path = trie_key(r) >> (66 - 6 * level);
     return {r.v6, r.vrf, 4'(level), path[59:0]};
   endfunction
 
-  // Copy-on-write of one array: the new block is taken before the old one is released
+  // Copy-on-write of one array: a listed block of the class if any, else never-used words
   function void resize(int pool, int old_entries, int new_entries);
     needed[pool] += class_words(new_entries) - class_words(old_entries);
-    if (pool == 0) return;
+    if (pool == 0) begin
+      if (needed[0] > high_water[0]) high_water[0] = needed[0];
+      return;
+    end
     if (new_entries > 0) begin
       int c = class_index(new_entries);
-      requests[pool][c]++;
       if (listed[pool][c] > 0) listed[pool][c]--;
+      else high_water[pool] += CapacityClassWords[c];
     end
     if (old_entries > 0) listed[pool][class_index(old_entries)]++;
   endfunction
 
   function void insert(capacity_route r);
-    int t = trie_length(r);
-    int leaf = (t >= 66) ? 10 : t / 6;
+    int leaf = leaf_level(r);
+    bit [74:0] id;
     for (int l = 0; l <= leaf; l++) begin
-      bit [74:0] id = node_id(r, l);
+      id = node_id(r, l);
       if (!subtree.exists(id)) begin
-        if (l == 0) needed[0]++;
+        if (l == 0) resize(0, 0, 1);
         else begin
           bit [74:0] parent = node_id(r, l - 1);
           resize(l, children[parent], children[parent] + 1);
@@ -409,16 +441,13 @@ class fhd_trie_usage;
       end
       subtree[id]++;
     end
-    begin
-      bit [74:0] id = node_id(r, leaf);
-      resize(CapacityResultPool, results[id], results[id] + 1);
-      results[id]++;
-    end
+    id = node_id(r, leaf);
+    resize(CapacityResultPool, results[id], results[id] + 1);
+    results[id]++;
   endfunction
 
   function void remove(capacity_route r);
-    int t = trie_length(r);
-    int leaf = (t >= 66) ? 10 : t / 6;
+    int leaf = leaf_level(r);
     bit [74:0] id = node_id(r, leaf);
     resize(CapacityResultPool, results[id], results[id] - 1);
     results[id]--;
@@ -429,7 +458,7 @@ class fhd_trie_usage;
       subtree.delete(id);
       results.delete(id);
       children.delete(id);
-      if (l == 0) needed[0]--;
+      if (l == 0) resize(0, 1, 0);
       else begin
         bit [74:0] parent = node_id(r, l - 1);
         resize(l, children[parent], children[parent] - 1);
@@ -438,20 +467,7 @@ class fhd_trie_usage;
     end
   endfunction
 
-  // Listed words of classes smaller than a request, weighted by the share of such requests
-  function longint stranded(int pool);
-    longint total = 0;
-    real words = 0.0;
-    for (int c = 0; c < CapacityClasses; c++) total += requests[pool][c];
-    if (total == 0) return 0;
-    for (int c = 0; c < CapacityClasses; c++) begin
-      longint larger = 0;
-      for (int d = c + 1; d < CapacityClasses; d++) larger += requests[pool][d];
-      words += real'(listed[pool][c] * CapacityClassWords[c]) * real'(larger) / real'(total);
-    end
-    return longint'(words);
-  endfunction
-
+  // Words on the class free lists, which serve only their own class or a smaller one
   function longint listed_words(int pool);
     longint words = 0;
     for (int c = 0; c < CapacityClasses; c++) words += listed[pool][c] * CapacityClassWords[c];
