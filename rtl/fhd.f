@@ -21,6 +21,7 @@ rtl/fhd_bank.sv
 rtl/fhd_key_cfg.sv
 rtl/fhd_key_acl.sv
 rtl/fhd_key.sv
+rtl/fhd_trie_count.sv
 rtl/fhd_trie_level.sv
 rtl/fhd_trie.sv
 rtl/fhd_acl_match.sv

@@ -26,92 +26,53 @@ module fhd_trie_level
 );
 
   localparam bit LAST = (LEVEL == LEVELS - 1);
+  localparam bit SLASH48 = (LEVEL == SLASH48_LEVEL);
+  localparam bit BEYOND = LAST || SLASH48;
+  localparam int unsigned WIDTH = level_width(LEVEL);
   localparam int unsigned CHILD_MSB = TRIE_KEY_W - 1 - STRIDE * LEVEL;
-  localparam int unsigned SEGMENT_W = 16;
-  localparam int unsigned COUNT_W = 5;
-  localparam int unsigned SMALL_W = 4;
-  localparam int unsigned OFFSET_W = 7;
-  localparam int unsigned SMALL_LENGTHS = STRIDE - 1;
-  localparam int unsigned EXT_SEGMENTS = EXT_BITMAP_W / SEGMENT_W;
-  localparam int unsigned TOP_BASE = (1 << (STRIDE - 1)) - 1;
-  localparam int unsigned TOP_W = 1 << (STRIDE - 1);
+  localparam int unsigned MASK_STAGE = LAT_NODE - 1;
 
-  // Count a segment with a balanced adder tree
-  function automatic logic [COUNT_W-1:0] count_segment(input logic [SEGMENT_W-1:0] bits);
-    logic [7:0][1:0] pairs;
-    logic [3:0][2:0] quads;
-    logic [1:0][3:0] octets;
-    for (int i = 0; i < 8; i++) begin
-      pairs[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
-    end
-    for (int i = 0; i < 4; i++) begin
-      quads[i] = {1'b0, pairs[2*i]} + {1'b0, pairs[2*i+1]};
-    end
-    for (int i = 0; i < 2; i++) begin
-      octets[i] = {1'b0, quads[2*i]} + {1'b0, quads[2*i+1]};
-    end
-    return {1'b0, octets[0]} + {1'b0, octets[1]};
-  endfunction
+  logic  [        WIDTH-1:0] rdata;
+  node_t                     node;
 
-  logic  [       NODE_W-1:0]               rdata;
-  node_t                                   node;
-  logic  [       STRIDE-1:0]               child;
+  // Walk state held while the node is read
+  logic  [       LAT_NODE:1] pipe_valid;
+  logic                      pipe_active  [1:LAT_NODE];
+  logic  [   TRIE_KEY_W-1:0] pipe_key     [1:LAT_NODE];
+  logic                      pipe_hit     [1:LAT_NODE];
+  logic  [RESULT_ADDR_W-1:0] pipe_ptr     [1:LAT_NODE];
 
-  // Data cycle registers
-  logic                                    data_valid;
-  logic                                    data_active;
-  logic  [   TRIE_KEY_W-1:0]               data_key;
-  logic                                    data_hit;
-  logic  [RESULT_ADDR_W-1:0]               data_ptr;
+  // Child masks taken from the key one cycle ahead of the data
+  logic  [       STRIDE-1:0] mask_child;
+  logic  [ EXT_BITMAP_W-1:0] ext_below_q;
 
-  // Counts found in the data cycle
-  logic  [       STRIDE-1:0]               match;
-  logic  [SMALL_LENGTHS-1:0][ SMALL_W-1:0] shorter_count;
-  logic  [SMALL_LENGTHS-1:0][ SMALL_W-1:0] inside_count;
-  logic  [      COUNT_W-1:0]               group4_count;
-  logic  [              1:0][ COUNT_W-1:0] top_inside_count;
-  logic  [              1:0][ COUNT_W-1:0] top_count;
-  logic  [        TOP_W-1:0]               top_group;
-  logic  [        TOP_W-1:0]               top_below;
-  logic                                    ext_hit;
-  logic  [ EXT_BITMAP_W-1:0]               ext_below;
-  logic  [ EXT_SEGMENTS-1:0][ COUNT_W-1:0] ext_count;
+  // Data cycle
+  logic                      data_valid;
+  logic                      data_active;
+  logic  [   TRIE_KEY_W-1:0] data_key;
+  logic                      data_hit;
+  logic  [RESULT_ADDR_W-1:0] data_ptr;
+  logic  [       STRIDE-1:0] child;
+  logic  [       STRIDE-1:0] match;
+  logic  [RESULT_ADDR_W-1:0] length_ptr   [    STRIDE];
+  logic  [RESULT_ADDR_W-1:0] internal_ptr;
+  logic                      beyond_hit;
+  logic  [RESULT_ADDR_W-1:0] beyond_ptr;
+  logic                      own_hit;
+  logic  [RESULT_ADDR_W-1:0] own_ptr;
 
-  // Sum cycle registers
-  logic                                    sum_valid;
-  logic                                    sum_active;
-  logic  [   TRIE_KEY_W-1:0]               sum_key;
-  logic                                    sum_hit;
-  logic  [RESULT_ADDR_W-1:0]               sum_ptr;
-  logic  [       STRIDE-1:0]               sum_match;
-  logic  [SMALL_LENGTHS-1:0][ SMALL_W-1:0] sum_shorter_count;
-  logic  [SMALL_LENGTHS-1:0][ SMALL_W-1:0] sum_inside_count;
-  logic  [      COUNT_W-1:0]               sum_group4_count;
-  logic  [              1:0][ COUNT_W-1:0] sum_top_inside_count;
-  logic  [              1:0][ COUNT_W-1:0] sum_top_count;
-  logic                                    sum_ext_hit;
-  logic  [ EXT_SEGMENTS-1:0][ COUNT_W-1:0] sum_ext_count;
-  logic  [ CHILD_BASE_W-1:0]               sum_child_base;
-  logic  [RESULT_BASE_W-1:0]               sum_result_base;
+  if (LAT_NODE < 2) begin : g_latency_check
+    $error("fhd_trie_level: the child masks need a node latency of at least two cycles");
+  end
 
-  // Sums found in the sum cycle
-  logic  [       STRIDE-1:0][OFFSET_W-1:0] length_offset;
-  logic  [     OFFSET_W-1:0]               internal_offset;
-  logic  [     OFFSET_W-1:0]               internal_total;
-  logic  [     OFFSET_W-1:0]               ext_offset;
-  logic                                    internal_hit;
-  logic                                    slash66_hit;
-  logic  [  NODE_ADDR_W-1:0]               next_addr;
-  logic  [RESULT_ADDR_W-1:0]               internal_ptr;
-  logic  [RESULT_ADDR_W-1:0]               slash66_ptr;
-
-  // Read the node in the access cycle
+  // Read the node in the request cycle
   fhd_bank #(
       .ROWS(LEVEL_ROWS[LEVEL]),
-      .WIDTH(NODE_W),
+      .WIDTH(WIDTH),
       .PORT_ADDR_W(NODE_ADDR_W),
+      .PORT_DATA_W(NODE_PORT_W),
       .OFFSET(OFS_LEVEL0 + LEVEL_CYCLES * LEVEL),
-      .SWEPT(1'b0),
+      .LATENCY(LAT_NODE),
       .SEED(SEED)
   ) u_bank (
       .clk(clk),
@@ -123,149 +84,148 @@ module fhd_trie_level
       .port(port)
   );
 
+  // Hold the walk until the node arrives
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data_valid <= 1'b0;
+      pipe_valid <= '0;
     end else begin
-      data_valid <= in_valid;
+      pipe_valid <= {pipe_valid[LAT_NODE-1:1], in_valid};
     end
   end
 
-  // Hold the walk while the node is read
   always_ff @(posedge clk) begin
-    data_active <= in_active;
-    data_key <= in_key;
-    data_hit <= in_hit;
-    data_ptr <= in_ptr;
+    pipe_active[1] <= in_active;
+    pipe_key[1] <= in_key;
+    pipe_hit[1] <= in_hit;
+    pipe_ptr[1] <= in_ptr;
+    for (int stage = 2; stage <= LAT_NODE; stage++) begin
+      pipe_active[stage] <= pipe_active[stage-1];
+      pipe_key[stage] <= pipe_key[stage-1];
+      pipe_hit[stage] <= pipe_hit[stage-1];
+      pipe_ptr[stage] <= pipe_ptr[stage-1];
+    end
   end
 
-  assign node  = node_t'(rdata);
+  assign data_valid = pipe_valid[LAT_NODE];
+  assign data_active = pipe_active[LAT_NODE];
+  assign data_key = pipe_key[LAT_NODE];
+  assign data_hit = pipe_hit[LAT_NODE];
+  assign data_ptr = pipe_ptr[LAT_NODE];
+
+  // Decode the child index into masks before the data cycle, so counting starts at the row
+  assign mask_child = pipe_key[MASK_STAGE][CHILD_MSB-:STRIDE];
+
+  always_ff @(posedge clk) begin
+    ext_below_q <= (EXT_BITMAP_W'(1) << mask_child) - EXT_BITMAP_W'(1);
+  end
+
+  assign node  = node_t'(rdata[NODE_W-1:0]);
   assign child = data_key[CHILD_MSB-:STRIDE];
 
-  // Count prefixes of relative length 0 to 4
-  always_comb begin
-    for (int length = 0; length < SMALL_LENGTHS; length++) begin
-      logic [SEGMENT_W-1:0] group;
-      logic [SEGMENT_W-1:0] shorter;
-      logic [SEGMENT_W-1:0] below;
-      logic [   STRIDE-1:0] value;
+  // Count each candidate length against the result base
+  for (genvar length = 0; length < STRIDE; length++) begin : g_length
+    localparam int unsigned GROUP_BASE = (1 << length) - 1;
+    localparam int unsigned GROUP_W = 1 << length;
 
-      group = SEGMENT_W'(node.int_bitmap >> ((1 << length) - 1));
-      group &= SEGMENT_W'((1 << (1 << length)) - 1);
-      shorter = SEGMENT_W'(node.int_bitmap) & SEGMENT_W'((1 << ((1 << length) - 1)) - 1);
-      value = child >> (STRIDE - length);
-      below = group & ((SEGMENT_W'(1) << value) - SEGMENT_W'(1));
+    logic [GROUP_W-1:0] group;
 
-      match[length] = group[value[3:0]];
-      shorter_count[length] = SMALL_W'(count_segment(shorter));
-      inside_count[length] = SMALL_W'(count_segment(below));
+    assign group = node.int_bitmap[GROUP_BASE+:GROUP_W];
+
+    if (length == 0) begin : g_root
+      assign match[length] = group[0];
+      assign length_ptr[length] = node.result_base;
+    end else begin : g_count
+      logic [ length-1:0] value;
+      logic [ length-1:0] mask_value;
+      logic [GROUP_W-2:0] below_q;
+
+      assign value = child[STRIDE-1-:length];
+      assign match[length] = group[value];
+
+      assign mask_value = mask_child[STRIDE-1-:length];
+
+      always_ff @(posedge clk) begin
+        below_q <= (GROUP_W - 1)'((32'd1 << mask_value) - 32'd1);
+      end
+
+      fhd_trie_count #(
+          .BITS  (2 * GROUP_W - 2),
+          .BASE_W(RESULT_ADDR_W)
+      ) u_count (
+          .bits({group[GROUP_W-2:0] & below_q, node.int_bitmap[GROUP_BASE-1:0]}),
+          .base(node.result_base),
+          .sum (length_ptr[length])
+      );
     end
   end
 
-  // Count the full group of relative length 4
-  assign group4_count = count_segment(node.int_bitmap[2*SEGMENT_W-2:SEGMENT_W-1]);
-
-  // Count prefixes of relative length 5
-  assign top_group = node.int_bitmap[TOP_BASE+:TOP_W];
-  assign top_below = top_group & ((TOP_W'(1) << child[STRIDE-1:1]) - TOP_W'(1));
-  assign match[STRIDE-1] = top_group[child[STRIDE-1:1]];
-
-  for (genvar half = 0; half < 2; half++) begin : g_top_half
-    assign top_inside_count[half] = count_segment(top_below[half*SEGMENT_W+:SEGMENT_W]);
-    assign top_count[half] = count_segment(top_group[half*SEGMENT_W+:SEGMENT_W]);
-  end
-
-  // Count external bits below the child index
-  assign ext_hit   = node.ext_bitmap[child];
-  assign ext_below = node.ext_bitmap & ((EXT_BITMAP_W'(1) << child) - EXT_BITMAP_W'(1));
-
-  for (genvar segment = 0; segment < EXT_SEGMENTS; segment++) begin : g_ext_segment
-    assign ext_count[segment] = count_segment(ext_below[segment*SEGMENT_W+:SEGMENT_W]);
-  end
-
-  // Register counts and bases
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_valid <= 1'b0;
-    end else begin
-      sum_valid <= data_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sum_active <= data_active;
-    sum_key <= data_key;
-    sum_hit <= data_hit;
-    sum_ptr <= data_ptr;
-    sum_match <= match;
-    sum_shorter_count <= shorter_count;
-    sum_inside_count <= inside_count;
-    sum_group4_count <= group4_count;
-    sum_top_inside_count <= top_inside_count;
-    sum_top_count <= top_count;
-    sum_ext_hit <= ext_hit;
-    sum_ext_count <= ext_count;
-    sum_child_base <= node.child_base;
-    sum_result_base <= node.result_base;
-  end
-
-  // Form the offset of every relative length
+  // Take the longest internal match
   always_comb begin
-    for (int length = 0; length < SMALL_LENGTHS; length++) begin
-      length_offset[length] = OFFSET_W'(sum_shorter_count[length])
-          + OFFSET_W'(sum_inside_count[length]);
-    end
-    length_offset[STRIDE-1] = OFFSET_W'(sum_shorter_count[SMALL_LENGTHS-1])
-        + OFFSET_W'(sum_group4_count) + OFFSET_W'(sum_top_inside_count[0])
-        + OFFSET_W'(sum_top_inside_count[1]);
-  end
-
-  // Pick the longest internal match
-  always_comb begin
-    internal_offset = '0;
-    for (int length = 0; length < STRIDE; length++) begin
-      if (sum_match[length]) begin
-        internal_offset = length_offset[length];
+    internal_ptr = length_ptr[0];
+    for (int length = 1; length < STRIDE; length++) begin
+      if (match[length]) begin
+        internal_ptr = length_ptr[length];
       end
     end
   end
 
-  assign internal_hit = |sum_match;
-  assign internal_total = OFFSET_W'(sum_shorter_count[SMALL_LENGTHS-1])
-      + OFFSET_W'(sum_group4_count) + OFFSET_W'(sum_top_count[0]) + OFFSET_W'(sum_top_count[1]);
-  assign ext_offset = OFFSET_W'(sum_ext_count[0]) + OFFSET_W'(sum_ext_count[1])
-      + OFFSET_W'(sum_ext_count[2]) + OFFSET_W'(sum_ext_count[3]);
+  // Results past the internal ones: /48 at level 7, /66 at the last level
+  if (BEYOND) begin : g_beyond
+    logic [EXT_BITMAP_W-1:0] beyond_bitmap;
 
-  // Form child address and result pointers
-  assign next_addr = sum_child_base + NODE_ADDR_W'(ext_offset);
-  assign internal_ptr = sum_result_base + RESULT_ADDR_W'(internal_offset);
-  assign slash66_ptr = sum_result_base + RESULT_ADDR_W'(internal_total + ext_offset);
-
-  // The last level's external bitmap marks /66 prefixes, which outrank internal ones
-  assign slash66_hit = LAST && sum_ext_hit;
-
-  // Advance the walk to the next level
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-      out_hit   <= 1'b0;
-    end else begin
-      out_valid <= sum_valid;
-      out_hit   <= sum_valid && (sum_hit || (sum_active && (internal_hit || slash66_hit)));
+    if (SLASH48) begin : g_slash48
+      assign beyond_bitmap = rdata[NODE7_W-1-:SLASH48_BITMAP_W];
+    end else begin : g_slash66
+      assign beyond_bitmap = node.ext_bitmap;
     end
+
+    assign beyond_hit = beyond_bitmap[child];
+
+    fhd_trie_count #(
+        .BITS  (EXT_BITMAP_W + INT_BITMAP_W),
+        .BASE_W(RESULT_ADDR_W)
+    ) u_count (
+        .bits({beyond_bitmap & ext_below_q, node.int_bitmap}),
+        .base(node.result_base),
+        .sum (beyond_ptr)
+    );
+  end else begin : g_internal_only
+    assign beyond_hit = 1'b0;
+    assign beyond_ptr = '0;
   end
 
-  // A walk that has ended read no node, so its counts are stale and must not touch the pointer
-  always_ff @(posedge clk) begin
-    out_active <= sum_active && sum_ext_hit && !LAST;
-    out_addr <= next_addr;
-    out_key <= sum_key;
-    out_ptr <= sum_ptr;
-    if (sum_active && slash66_hit) begin
-      out_ptr <= slash66_ptr;
-    end else if (sum_active && internal_hit) begin
-      out_ptr <= internal_ptr;
-    end
+  // Form the next child address
+  if (!LAST) begin : g_child
+    logic ext_hit;
+
+    assign ext_hit = node.ext_bitmap[child];
+
+    fhd_trie_count #(
+        .BITS  (EXT_BITMAP_W),
+        .BASE_W(NODE_ADDR_W)
+    ) u_count (
+        .bits(node.ext_bitmap & ext_below_q),
+        .base(node.child_base),
+        .sum (out_addr)
+    );
+
+    assign out_active = data_active && ext_hit;
+  end else begin : g_leaf
+    // The last level has no children
+    logic unused_child_base;
+
+    assign unused_child_base = ^node.child_base;
+    assign out_addr = '0;
+    assign out_active = 1'b0;
   end
+
+  // A walk that has ended read no node, so the stale row must not touch the pointer
+  assign own_hit   = data_active && (beyond_hit || (|match));
+  assign own_ptr   = beyond_hit ? beyond_ptr : internal_ptr;
+
+  assign out_valid = data_valid;
+  assign out_key   = data_key;
+  assign out_hit   = data_valid && (data_hit || own_hit);
+  assign out_ptr   = own_hit ? own_ptr : data_ptr;
 
 endmodule

@@ -4,6 +4,7 @@ REPO ?= $(abspath ../../..)
 BUILD ?= $(REPO)/build/unit/trie
 BUILD_DIR ?= $(BUILD)
 SEED ?= 1
+JOBS ?= 2
 RAM_SEED ?= 7
 ARGS ?=
 
@@ -18,6 +19,7 @@ RTL := \
 	$(REPO)/rtl/fhd_best_if.sv \
 	$(REPO)/rtl/fhd_ram_sp.sv \
 	$(REPO)/rtl/fhd_bank.sv \
+	$(REPO)/rtl/fhd_trie_count.sv \
 	$(REPO)/rtl/fhd_trie_level.sv \
 	$(REPO)/rtl/fhd_trie.sv \
 	$(REPO)/rtl/chk/fhd_trie_chk.sv
@@ -27,7 +29,7 @@ TB := \
 	$(CURDIR)/fhd_trie_tb_pkg.sv \
 	$(CURDIR)/fhd_trie_tb.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 -O2 \
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--top-module fhd_trie_tb -Mdir $(BUILD_DIR)

@@ -7,6 +7,7 @@ module fhd_trie_tb;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned KEY_STAGES = OFS_LEVEL0;
+  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
 
   logic clk;
 
@@ -16,7 +17,7 @@ module fhd_trie_tb;
   fhd_best_if best ();
   fhd_bank_if #(
       .ADDR_W(NODE_ADDR_W),
-      .DATA_W(NODE_W)
+      .DATA_W(NODE_PORT_W)
   ) node_port[LEVELS] ();
 
   logic      [KEY_STAGES-1:0] key_valid_pipe;
@@ -25,6 +26,8 @@ module fhd_trie_tb;
   logic      [TRIE_KEY_W-1:0] trie_key_pipe  [KEY_STAGES];
   node_vif_t                  node_vif       [    LEVELS];
   bit        [          63:0] seed;
+  tb_trie_test                test;
+  longint unsigned            watchdog_cycles;
 
   // Run the clock
   initial begin
@@ -101,9 +104,23 @@ module fhd_trie_tb;
   assign tb.best_hit = best.hit;
   assign tb.best_ptr = best.ptr;
 
+  // End a run that hangs with a failure
+  initial begin
+    watchdog_cycles = WATCHDOG_CYCLES;
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+  end
+
+  always @(posedge clk) begin
+    if (tb.cycle >= watchdog_cycles) begin
+      $display("FAIL cycle %0d: watchdog, the test did not finish", tb.cycle);
+      $display("%0d passed, %0d failed", (test == null) ? 0 : test.passed,
+               (test == null) ? 1 : test.failed + 1);
+      $finish(1);
+    end
+  end
+
   // Run the test
   initial begin
-    tb_trie_test test;
     seed = 64'd1;
     void'($value$plusargs("seed=%d", seed));
     tb.rst_n = 1'b0;

@@ -6,7 +6,7 @@ package fhd_trie_tb_pkg;
   typedef virtual fhd_trie_tb_if tb_vif_t;
   typedef virtual fhd_bank_if #(
       .ADDR_W(NODE_ADDR_W),
-      .DATA_W(NODE_W)
+      .DATA_W(NODE_PORT_W)
   ) node_vif_t;
 
   typedef bit [TRIE_KEY_W-1:0] trie_key_t;
@@ -15,8 +15,19 @@ package fhd_trie_tb_pkg;
 
   localparam int unsigned REGIONS = 2;
   localparam int unsigned RESULT_REGION_ROWS = 1 << 17;
-  localparam int unsigned MAX_ROOTS = 8;
+  localparam int unsigned MAX_ROOTS = 16;
   localparam int unsigned REPORT_LIMIT = 10;
+  localparam int unsigned ERROR_LIMIT = 100;
+  localparam int unsigned SLASH48_LENGTH = STRIDE * (SLASH48_LEVEL + 1);
+  localparam int unsigned SLASH48_NODE_LENGTH = STRIDE * SLASH48_LEVEL;
+
+  // Roots with directed level-7 nodes, then roots with random level-7 nodes
+  localparam int unsigned ROOT_SLASH48_ALONE = 8;
+  localparam int unsigned ROOT_SLASH48_INTERNAL = 9;
+  localparam int unsigned ROOT_SLASH48_CHILD = 10;
+  localparam int unsigned ROOT_SLASH48_ENDS = 11;
+  localparam int unsigned ROOT_SLASH48_FULL = 12;
+  localparam int unsigned ROOT_SLASH48_RANDOM = 13;
 
   typedef struct {
     int unsigned root;
@@ -28,7 +39,7 @@ package fhd_trie_tb_pkg;
   typedef struct {
     int unsigned level;
     int unsigned addr;
-    bit [NODE_W-1:0] word;
+    bit [NODE_PORT_W-1:0] word;
   } node_write_t;
 
   typedef struct {
@@ -45,6 +56,17 @@ package fhd_trie_tb_pkg;
   // Keep the top bits of a key
   function automatic trie_key_t length_mask(int unsigned length);
     return {TRIE_KEY_W{1'b1}} << (TRIE_KEY_W - length);
+  endfunction
+
+  // Find the level whose node holds a prefix
+  function automatic int unsigned prefix_level(int unsigned length);
+    if (length == TRIE_KEY_W) begin
+      return LEVELS - 1;
+    end
+    if (length == SLASH48_LENGTH) begin
+      return SLASH48_LEVEL;
+    end
+    return length / STRIDE;
   endfunction
 
   // Pick the stride bits of a key at one level
@@ -91,6 +113,8 @@ package fhd_trie_tb_pkg;
     bit          [EXT_BITMAP_W-1:0] ext_bitmap;
     next_hop_t                      int_hop    [INT_BITMAP_W];
     next_hop_t                      ext_hop    [EXT_BITMAP_W];
+    bit          [SLASH48_BITMAP_W-1:0] slash48_bitmap;
+    next_hop_t                      slash48_hop[SLASH48_BITMAP_W];
     int unsigned                    addr;
 
     function new(int unsigned root, int unsigned level, trie_key_t path);
@@ -99,6 +123,7 @@ package fhd_trie_tb_pkg;
       this.path = path;
       int_bitmap = '0;
       ext_bitmap = '0;
+      slash48_bitmap = '0;
       addr = 0;
     endfunction
   endclass
@@ -112,6 +137,7 @@ package fhd_trie_tb_pkg;
     bit          root_used             [MAX_ROOTS];
     int unsigned root_addr             [MAX_ROOTS];
     int unsigned node_count;
+    int unsigned largest_array         [LEVELS];
 
     function new(tb_random rng);
       this.rng = rng;
@@ -139,7 +165,7 @@ package fhd_trie_tb_pkg;
     // Set the bits of one prefix along its path
     function void add(prefix_t prefix);
       int unsigned last;
-      last = (prefix.length == TRIE_KEY_W) ? LEVELS - 1 : prefix.length / STRIDE;
+      last = prefix_level(prefix.length);
       add_root(prefix.root);
       for (int unsigned level = 0; level <= last; level++) begin
         tb_node node;
@@ -151,6 +177,9 @@ package fhd_trie_tb_pkg;
         end else if (prefix.length == TRIE_KEY_W) begin
           node.ext_bitmap[child] = 1'b1;
           node.ext_hop[child] = prefix.next_hop;
+        end else if (prefix.length == SLASH48_LENGTH) begin
+          node.slash48_bitmap[child] = 1'b1;
+          node.slash48_hop[child] = prefix.next_hop;
         end else begin
           int unsigned relative;
           int unsigned index;
@@ -178,6 +207,7 @@ package fhd_trie_tb_pkg;
       result_next = region * RESULT_REGION_ROWS;
       results.delete();
       node_count = 0;
+      largest_array = '{default: 0};
 
       for (int unsigned root = 0; root < MAX_ROOTS; root++) begin
         if (root_used[root]) begin
@@ -194,6 +224,7 @@ package fhd_trie_tb_pkg;
           tb_node node = current[i];
           node_t word;
           int unsigned children = 0;
+          int unsigned max_rows;
           int unsigned result_rows = 0;
 
           // Allocate the child array
@@ -225,6 +256,14 @@ package fhd_trie_tb_pkg;
               result_rows++;
             end
           end
+          if (level == SLASH48_LEVEL) begin
+            for (int unsigned child = 0; child < SLASH48_BITMAP_W; child++) begin
+              if (node.slash48_bitmap[child]) begin
+                results[result_next+result_rows] = node.slash48_hop[child];
+                result_rows++;
+              end
+            end
+          end
           if (level == LEVELS - 1) begin
             for (int unsigned child = 0; child < EXT_BITMAP_W; child++) begin
               if (node.ext_bitmap[child]) begin
@@ -233,6 +272,14 @@ package fhd_trie_tb_pkg;
               end
             end
           end
+          max_rows = INT_BITMAP_W + ((level == SLASH48_LEVEL || level == LEVELS - 1)
+              ? EXT_BITMAP_W : 0);
+          if (result_rows > max_rows) begin
+            $fatal(1, "level %0d node holds %0d results", level, result_rows);
+          end
+          if (result_rows > largest_array[level]) begin
+            largest_array[level] = result_rows;
+          end
           if (result_rows > 0) begin
             word.result_base = RESULT_BASE_W'(result_next);
             result_next += result_rows;
@@ -240,7 +287,14 @@ package fhd_trie_tb_pkg;
 
           word.int_bitmap = node.int_bitmap;
           word.ext_bitmap = node.ext_bitmap;
-          node_writes[level].push_back('{level: level, addr: node.addr, word: word});
+          if (level == SLASH48_LEVEL) begin
+            node7_t row;
+            row.slash48_bitmap = node.slash48_bitmap;
+            row.node = word;
+            node_writes[level].push_back('{level: level, addr: node.addr, word: row});
+          end else begin
+            node_writes[level].push_back('{level: level, addr: node.addr, word: NODE_PORT_W'(word)});
+          end
           node_count++;
         end
         current = next_level;
@@ -271,6 +325,9 @@ package fhd_trie_tb_pkg;
     int unsigned              hits_by_level               [LEVELS+1];
     int unsigned              misses;
     int unsigned              rootless;
+    int unsigned              error_limit;
+    int unsigned              slash48_hits;
+    int unsigned              full_array_hits;
 
     function new(tb_vif_t tb, node_vif_t node_vif[LEVELS], bit [63:0] seed);
       this.tb = tb;
@@ -282,14 +339,21 @@ package fhd_trie_tb_pkg;
       max_grant_wait = 0;
       rounds = 8;
       walks = 3000;
+      error_limit = ERROR_LIMIT;
       void'($value$plusargs("rounds=%d", rounds));
       void'($value$plusargs("walks=%d", walks));
+      void'($value$plusargs("error_limit=%d", error_limit));
     endfunction
 
     function void fail(string message);
       failed++;
       if (failed <= REPORT_LIMIT) begin
         $display("FAIL cycle %0d: %s", tb.cycle, message);
+      end
+      if (failed >= error_limit) begin
+        $display("stopping at the error limit of %0d", error_limit);
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish(1);
       end
     endfunction
 
@@ -349,7 +413,7 @@ package fhd_trie_tb_pkg;
       root_used[region][1] = 1'b1;
 
       // Other roots draw clustered random prefixes and a few deep groups
-      for (int unsigned root = 3; root < MAX_ROOTS; root++) begin
+      for (int unsigned root = 3; root < ROOT_SLASH48_ALONE; root++) begin
         int unsigned count = 20 + rng.below(140);
         root_used[region][root] = 1'b1;
         repeat (3) begin
@@ -376,6 +440,115 @@ package fhd_trie_tb_pkg;
           add_prefix(region, root, length, value);
         end
       end
+
+      make_slash48_prefixes(region);
+    endfunction
+
+    // Key of a /48 below a level-7 node
+    function trie_key_t slash48_key(trie_key_t base, int unsigned child);
+      return (base & length_mask(SLASH48_NODE_LENGTH))
+          | (trie_key_t'(child) << (TRIE_KEY_W - SLASH48_LENGTH));
+    endfunction
+
+    // Key of an internal prefix of a level-7 node, by relative length and value
+    function trie_key_t slash48_internal_key(trie_key_t base, int unsigned relative,
+                                             int unsigned value);
+      return (base & length_mask(SLASH48_NODE_LENGTH))
+          | (trie_key_t'(value) << (TRIE_KEY_W - SLASH48_NODE_LENGTH - relative));
+    endfunction
+
+    // Fill every internal bit of a level-7 node
+    function void add_slash48_internal(int unsigned region, int unsigned root, trie_key_t base);
+      for (int unsigned relative = 0; relative < STRIDE; relative++) begin
+        for (int unsigned value = 0; value < (1 << relative); value++) begin
+          add_prefix(region, root, SLASH48_NODE_LENGTH + relative,
+                     slash48_internal_key(base, relative, value));
+        end
+      end
+    endfunction
+
+    // Directed and random level-7 nodes with /48 bits
+    function void make_slash48_prefixes(int unsigned region);
+      trie_key_t base;
+
+      // A /48 alone
+      base = rng.key();
+      add_prefix(region, ROOT_SLASH48_ALONE, SLASH48_LENGTH, base);
+      root_used[region][ROOT_SLASH48_ALONE] = 1'b1;
+
+      // A /48 under internal /42 to /47 matches on its own path, and one beside them
+      base = rng.key();
+      for (int unsigned length = SLASH48_NODE_LENGTH; length <= SLASH48_LENGTH; length++) begin
+        add_prefix(region, ROOT_SLASH48_INTERNAL, length, base);
+      end
+      add_prefix(region, ROOT_SLASH48_INTERNAL, SLASH48_LENGTH,
+                 slash48_key(base, int'(level_bits(base, SLASH48_LEVEL)) ^ 1));
+      add_prefix(region, ROOT_SLASH48_INTERNAL, SLASH48_NODE_LENGTH + 3,
+                 slash48_key(base, int'(level_bits(base, SLASH48_LEVEL)) ^ 32));
+      root_used[region][ROOT_SLASH48_INTERNAL] = 1'b1;
+
+      // A /48 with a level-8 child below it, and a child with no /48 beside it
+      base = rng.key();
+      add_prefix(region, ROOT_SLASH48_CHILD, SLASH48_LENGTH, base);
+      add_prefix(region, ROOT_SLASH48_CHILD, SLASH48_LENGTH + 2, base);
+      add_prefix(region, ROOT_SLASH48_CHILD, SLASH48_LENGTH + STRIDE, base);
+      add_prefix(region, ROOT_SLASH48_CHILD, TRIE_KEY_W, base);
+      add_prefix(region, ROOT_SLASH48_CHILD, SLASH48_LENGTH + 4,
+                 slash48_key(base, int'(level_bits(base, SLASH48_LEVEL)) ^ 7) | ~length_mask(
+                 SLASH48_LENGTH));
+      add_prefix(region, ROOT_SLASH48_CHILD, SLASH48_NODE_LENGTH + 1, base);
+      root_used[region][ROOT_SLASH48_CHILD] = 1'b1;
+
+      // /48 bits at both ends of the bitmap
+      base = rng.key();
+      add_prefix(region, ROOT_SLASH48_ENDS, SLASH48_LENGTH, slash48_key(base, 0));
+      add_prefix(region, ROOT_SLASH48_ENDS, SLASH48_LENGTH,
+                 slash48_key(base, SLASH48_BITMAP_W - 1));
+      add_prefix(region, ROOT_SLASH48_ENDS, SLASH48_LENGTH - 1,
+                 slash48_key(base, SLASH48_BITMAP_W - 1));
+      add_prefix(region, ROOT_SLASH48_ENDS, SLASH48_NODE_LENGTH + 2, slash48_key(base, 0));
+      add_prefix(region, ROOT_SLASH48_ENDS, SLASH48_LENGTH + 1, slash48_key(base, 0));
+      root_used[region][ROOT_SLASH48_ENDS] = 1'b1;
+
+      // Every /48 bit and every internal bit, so the result array is full
+      base = rng.key();
+      add_slash48_internal(region, ROOT_SLASH48_FULL, base);
+      for (int unsigned child = 0; child < SLASH48_BITMAP_W; child++) begin
+        add_prefix(region, ROOT_SLASH48_FULL, SLASH48_LENGTH, slash48_key(base, child));
+      end
+      add_prefix(region, ROOT_SLASH48_FULL, SLASH48_LENGTH + STRIDE,
+                 slash48_key(base, SLASH48_BITMAP_W - 1));
+      add_prefix(region, ROOT_SLASH48_FULL, TRIE_KEY_W, slash48_key(base, 0));
+      root_used[region][ROOT_SLASH48_FULL] = 1'b1;
+
+      // Random level-7 node images: internal, /48 and child bits drawn independently
+      for (int unsigned root = ROOT_SLASH48_RANDOM; root < MAX_ROOTS; root++) begin
+        int unsigned nodes = 1 + rng.below(3);
+        root_used[region][root] = 1'b1;
+        repeat (nodes) begin
+          int unsigned internal_percent = rng.below(101);
+          int unsigned slash48_percent = rng.below(101);
+          int unsigned child_percent = rng.below(40);
+          base = rng.key();
+          for (int unsigned relative = 0; relative < STRIDE; relative++) begin
+            for (int unsigned value = 0; value < (1 << relative); value++) begin
+              if (rng.chance(internal_percent)) begin
+                add_prefix(region, root, SLASH48_NODE_LENGTH + relative,
+                           slash48_internal_key(base, relative, value));
+              end
+            end
+          end
+          for (int unsigned child = 0; child < SLASH48_BITMAP_W; child++) begin
+            if (rng.chance(slash48_percent)) begin
+              add_prefix(region, root, SLASH48_LENGTH, slash48_key(base, child));
+            end
+            if (rng.chance(child_percent)) begin
+              add_prefix(region, root, SLASH48_LENGTH + 1 + rng.below(TRIE_KEY_W - SLASH48_LENGTH),
+                         slash48_key(base, child) | (rng.key() & ~length_mask(SLASH48_LENGTH)));
+            end
+          end
+        end
+      end
     endfunction
 
     // Longest match by a plain scan
@@ -392,7 +565,7 @@ package fhd_trie_tb_pkg;
       depth = 0;
       foreach (prefixes[region][root][i]) begin
         prefix_t   prefix = prefixes[region][root][i];
-        int signed prefix_level;
+        int signed node_level;
         if ((key & length_mask(
                 prefix.length
             )) == prefix.value && (!hit || prefix.length > length)) begin
@@ -402,8 +575,8 @@ package fhd_trie_tb_pkg;
         end
 
         // Track how deep the walk goes along nodes this prefix created
-        prefix_level = (prefix.length == TRIE_KEY_W) ? LEVELS - 1 : prefix.length / STRIDE;
-        for (int signed level = prefix_level; level > depth; level--) begin
+        node_level = prefix_level(prefix.length);
+        for (int signed level = node_level; level > depth; level--) begin
           if ((key & length_mask(
                   STRIDE * level
               )) == (prefix.value & length_mask(
@@ -478,6 +651,8 @@ package fhd_trie_tb_pkg;
         end
         $display("  region %0d built: %0d prefixes, %0d nodes, %0d results", region, count,
                  builder.node_count, builder.results.size());
+        $display("  largest result arrays at levels 7 and 10: %0d and %0d",
+                 builder.largest_array[SLASH48_LEVEL], builder.largest_array[LEVELS-1]);
       end
     endtask
 
@@ -541,6 +716,12 @@ package fhd_trie_tb_pkg;
             misses++;
           end else begin
             hits_by_level[entry.length/STRIDE]++;
+            if (entry.length == SLASH48_LENGTH) begin
+              slash48_hits++;
+              if (root == ROOT_SLASH48_FULL) begin
+                full_array_hits++;
+              end
+            end
           end
           tb.key_valid = 1'b1;
           tb.root_valid = root_valid;
@@ -684,6 +865,8 @@ package fhd_trie_tb_pkg;
                  hits_by_level[level]);
       end
       $display("hits on length %0d: %0d", TRIE_KEY_W, hits_by_level[LEVELS]);
+      $display("hits on a level-7 /48: %0d, of them in the full 127-entry array: %0d",
+               slash48_hits, full_array_hits);
     endtask
   endclass
 
