@@ -19,6 +19,10 @@ module fhd_key
   localparam int unsigned SCALED_W = HASH_W + 3;
   localparam int unsigned ROOT_SEED = 101;
 
+  // Hashing takes a fold stage and a scale stage ahead of the probe
+  localparam int unsigned HASH_STAGES = 2;
+  localparam int unsigned HASH_START = OFS_PROBE - HASH_STAGES;
+
   typedef logic [HASH_W-1:0][HOST_HASH_IN_W-1:0] host_matrix_t;
 
   localparam host_matrix_t WAY_MATRIX[HOST_WAYS] = '{
@@ -26,23 +30,30 @@ module fhd_key
       fhd_h3_pkg::H3_HOST_WAY1
   };
 
-  logic                                          accept;
-  key_t                                          key_clean;
-  logic                                          valid_1;
-  logic                                          valid_2;
-  logic                                          valid_3;
-  key_t                                          key_1;
-  key_t                                          key_2;
-  key_t                                          key_3;
-  acl_key_t                                      acl_key_1;
-  logic       [    ROOT_W-1:0]                   root_word;
-  root_t                                         root_3;
-  logic       [TRIE_KEY_W-1:0]                   trie_key_2;
-  logic       [TRIE_KEY_W-1:0]                   trie_key_3;
-  logic       [ HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket_2;
-  logic       [ HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket_3;
-  tuple_cfg_t [ACL_TUPLES-1:0]                   tuples;
-  range_cfg_t [    RANGES-1:0]                   ranges;
+  if (HASH_START < 1 || OFS_ROOT < 1 || OFS_ROOT > OFS_PROBE) begin : g_offset_check
+    $error(
+        "fhd_key: root offset %0d and probe offset %0d leave no key register", OFS_ROOT, OFS_PROBE
+    );
+  end
+
+  if (OFS_LEVEL0 != OFS_ROOT + LAT_ROOT || OFS_LEVEL0 <= OFS_PROBE) begin : g_walk_check
+    $error("fhd_key: level 0 offset %0d must follow the root read data and the probe", OFS_LEVEL0);
+  end
+
+  logic                                                  accept;
+  key_t                                                  key_clean;
+  logic       [          OFS_LEVEL0:1]                   valid_q;
+  key_t       [           OFS_PROBE:1]                   key_q;
+  logic       [OFS_LEVEL0:OFS_PROBE+1][  TRIE_KEY_W-1:0] trie_key_q;
+  acl_key_t                                              acl_key;
+  acl_key_t                                              probe_key;
+  logic       [            ROOT_W-1:0]                   root_word;
+  root_t                                                 root;
+  logic       [        TRIE_KEY_W-1:0]                   trie_key;
+  logic       [         HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket_d;
+  logic       [         HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket_q;
+  tuple_cfg_t [        ACL_TUPLES-1:0]                   tuples;
+  range_cfg_t [            RANGES-1:0]                   ranges;
 
   function automatic logic [HASH_W-1:0] h3_hash(input logic [HOST_HASH_IN_W-1:0] value,
                                                 input host_matrix_t matrix);
@@ -74,20 +85,21 @@ module fhd_key
   // Advance the valid chain
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_1 <= 1'b0;
-      valid_2 <= 1'b0;
-      valid_3 <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_1 <= accept;
-      valid_2 <= valid_1;
-      valid_3 <= valid_2;
+      valid_q <= {valid_q[OFS_LEVEL0-1:1], accept};
     end
   end
 
-  // Capture the key
+  // Carry the key to the probe
   always_ff @(posedge clk) begin
     if (accept) begin
-      key_1 <= key_clean;
+      key_q[1] <= key_clean;
+    end
+    for (int unsigned stage = 2; stage <= OFS_PROBE; stage++) begin
+      if (valid_q[stage-1]) begin
+        key_q[stage] <= key_q[stage-1];
+      end
     end
   end
 
@@ -107,35 +119,38 @@ module fhd_key
       .WIDTH      (ROOT_W),
       .PORT_ADDR_W(ROOT_INDEX_W),
       .OFFSET     (OFS_ROOT),
+      .LATENCY    (LAT_ROOT),
       .SWEPT      (1'b1),
       .SEED       (ROOT_SEED)
   ) u_root (
       .clk        (clk),
       .rst_n      (rst_n),
       .slot       (slot),
-      .lookup_en  (valid_1),
-      .lookup_addr({key_1.family, key_1.vrf}),
+      .lookup_en  (valid_q[OFS_ROOT]),
+      .lookup_addr({key_q[OFS_ROOT].family, key_q[OFS_ROOT].vrf}),
       .rdata      (root_word),
       .port       (root_port)
   );
 
+  assign root = root_t'(root_word);
+
   // Prepare the ACL probe
-  assign acl_key_1 = '{
-          vrf: key_1.vrf,
-          src: key_1.src,
-          dst: key_1.dst,
-          proto: key_1.proto,
-          sport: key_1.sport,
-          dport: key_1.dport,
-          dscp: key_1.dscp
+  assign acl_key = '{
+          vrf: key_q[HASH_START].vrf,
+          src: key_q[HASH_START].src,
+          dst: key_q[HASH_START].dst,
+          proto: key_q[HASH_START].proto,
+          sport: key_q[HASH_START].sport,
+          dport: key_q[HASH_START].dport,
+          dscp: key_q[HASH_START].dscp
       };
 
   fhd_key_acl u_acl (
       .clk         (clk),
-      .stage1_valid(valid_1),
-      .stage2_valid(valid_2),
-      .key         (acl_key_1),
-      .family      (key_1.family),
+      .stage1_valid(valid_q[HASH_START]),
+      .stage2_valid(valid_q[HASH_START+1]),
+      .key         (acl_key),
+      .family      (key_q[HASH_START].family),
       .tuples      (tuples),
       .ranges      (ranges),
       .tuple_active(probe.tuple_active),
@@ -143,63 +158,71 @@ module fhd_key
       .bucket      (probe.bucket)
   );
 
+  // Hash VRF and address for both host ways
+  always_comb begin
+    for (int w = 0; w < HOST_WAYS; w++) begin
+      host_bucket_d[w] =
+          host_row(h3_hash({key_q[HASH_START+1].vrf, key_q[HASH_START+1].dst}, WAY_MATRIX[w]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[HASH_START+1]) begin
+      host_bucket_q <= host_bucket_d;
+    end
+  end
+
   // Place the address in the trie key
   always_comb begin
-    if (key_2.family == FAMILY_V6) begin
-      trie_key_2 = key_2.dst[ADDR_W-1-:TRIE_KEY_W];
+    if (key_q[OFS_PROBE].family == FAMILY_V6) begin
+      trie_key = key_q[OFS_PROBE].dst[ADDR_W-1-:TRIE_KEY_W];
     end else begin
-      trie_key_2 = {
+      trie_key = {
         {V4_KEY_OFFSET{1'b0}},
-        key_2.dst[V4_ADDR_W-1:0],
+        key_q[OFS_PROBE].dst[V4_ADDR_W-1:0],
         {(TRIE_KEY_W - V4_KEY_OFFSET - V4_ADDR_W) {1'b0}}
       };
     end
   end
 
-  // Hash VRF and address for both host ways
-  always_comb begin
-    for (int w = 0; w < HOST_WAYS; w++) begin
-      host_bucket_2[w] = host_row(h3_hash({key_2.vrf, key_2.dst}, WAY_MATRIX[w]));
-    end
-  end
-
-  // Register stages 1 and 2
+  // Carry the trie key to level 0
   always_ff @(posedge clk) begin
-    if (valid_1) begin
-      key_2 <= key_1;
+    if (valid_q[OFS_PROBE]) begin
+      trie_key_q[OFS_PROBE+1] <= trie_key;
     end
-    if (valid_2) begin
-      key_3         <= key_2;
-      root_3        <= root_t'(root_word);
-      trie_key_3    <= trie_key_2;
-      host_bucket_3 <= host_bucket_2;
+    for (int unsigned stage = OFS_PROBE + 2; stage <= OFS_LEVEL0; stage++) begin
+      if (valid_q[stage-1]) begin
+        trie_key_q[stage] <= trie_key_q[stage-1];
+      end
     end
   end
 
-  // Walk request
-  assign walk.valid = valid_3;
-  assign walk.root_valid = root_3.valid;
-  assign walk.root_ptr = root_3.ptr;
-  assign walk.trie_key = trie_key_3;
+  // Walk request, root pointer straight from the root table read data
+  assign walk.valid = valid_q[OFS_LEVEL0];
+  assign walk.root_valid = root.valid;
+  assign walk.root_ptr = root.ptr;
+  assign walk.trie_key = trie_key_q[OFS_LEVEL0];
 
   // ACL probe
-  assign probe.valid = valid_3;
-  assign probe.key = '{
-          vrf: key_3.vrf,
-          src: key_3.src,
-          dst: key_3.dst,
-          proto: key_3.proto,
-          sport: key_3.sport,
-          dport: key_3.dport,
-          dscp: key_3.dscp
+  assign probe_key = '{
+          vrf: key_q[OFS_PROBE].vrf,
+          src: key_q[OFS_PROBE].src,
+          dst: key_q[OFS_PROBE].dst,
+          proto: key_q[OFS_PROBE].proto,
+          sport: key_q[OFS_PROBE].sport,
+          dport: key_q[OFS_PROBE].dport,
+          dscp: key_q[OFS_PROBE].dscp
       };
 
+  assign probe.valid = valid_q[OFS_PROBE];
+  assign probe.key = probe_key;
+
   // Host probe
-  assign host.valid = valid_3;
-  assign host.tag = key_3.tag;
-  assign host.enable = (key_3.family == FAMILY_V6);
-  assign host.vrf = key_3.vrf;
-  assign host.addr = key_3.dst;
-  assign host.bucket = host_bucket_3;
+  assign host.valid = valid_q[OFS_PROBE];
+  assign host.tag = key_q[OFS_PROBE].tag;
+  assign host.enable = (key_q[OFS_PROBE].family == FAMILY_V6);
+  assign host.vrf = key_q[OFS_PROBE].vrf;
+  assign host.addr = key_q[OFS_PROBE].dst;
+  assign host.bucket = host_bucket_q;
 
 endmodule

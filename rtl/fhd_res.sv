@@ -16,6 +16,13 @@ module fhd_res
 );
 
   localparam int unsigned RESULT_SEED = 307;
+  localparam int unsigned OUTPUT_STAGES = 2;
+
+  if (OFS_MERGE != OFS_RESULT + LAT_RESULT || MERGE_CYCLES != OUTPUT_STAGES) begin : g_offset_check
+    $error(
+        "fhd_res: merge offset %0d must meet the result read data and leave two cycles", OFS_MERGE
+    );
+  end
 
   logic                     merge_valid;
   logic    [     TAG_W-1:0] merge_tag;
@@ -23,12 +30,11 @@ module fhd_res
   logic    [NEXT_HOP_W-1:0] host_next_hop;
   logic                     result_read;
   logic    [  RESULT_W-1:0] result_word;
-  logic                     trie_hit_37;
-  logic                     trie_hit_38;
-  logic    [  RESULT_W-1:0] trie_next_hop_38;
-  logic                     valid_39;
-  logic                     valid_40;
-  result_t                  merged_39;
+  logic    [LAT_RESULT-1:0] read_pending;
+  logic                     trie_hit;
+  logic                     merged_valid;
+  logic                     out_valid;
+  result_t                  merged;
   result_t                  result_next;
 
   // Probe the host table
@@ -52,6 +58,7 @@ module fhd_res
       .WIDTH      (RESULT_W),
       .PORT_ADDR_W(RESULT_ADDR_W),
       .OFFSET     (OFS_RESULT),
+      .LATENCY    (LAT_RESULT),
       .SWEPT      (1'b0),
       .SEED       (RESULT_SEED)
   ) u_result (
@@ -64,48 +71,42 @@ module fhd_res
       .port       (result_port)
   );
 
-  // Register the result word
+  // Follow each result read to its registered data at the merge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      trie_hit_37 <= 1'b0;
-      trie_hit_38 <= 1'b0;
+      read_pending <= '0;
     end else begin
-      trie_hit_37 <= result_read;
-      trie_hit_38 <= trie_hit_37;
+      read_pending <= {read_pending[LAT_RESULT-2:0], result_read};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (trie_hit_37) begin
-      trie_next_hop_38 <= result_word;
-    end
-  end
+  assign trie_hit = read_pending[LAT_RESULT-1];
 
   // Let a host hit override the trie
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_39 <= 1'b0;
+      merged_valid <= 1'b0;
     end else begin
-      valid_39 <= merge_valid;
+      merged_valid <= merge_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (merge_valid) begin
-      merged_39.tag        <= merge_tag;
-      merged_39.route_hit  <= trie_hit_38 || host_hit;
-      merged_39.host_hit   <= host_hit;
-      merged_39.next_hop   <= host_hit ? host_next_hop : (trie_hit_38 ? trie_next_hop_38 : '0);
-      merged_39.acl_hit    <= verdict.valid && verdict.hit;
-      merged_39.acl_action <= verdict.action;
-      merged_39.acl_rule   <= verdict.rule_id;
+      merged.tag        <= merge_tag;
+      merged.route_hit  <= trie_hit || host_hit;
+      merged.host_hit   <= host_hit;
+      merged.next_hop   <= host_hit ? host_next_hop : (trie_hit ? result_word : '0);
+      merged.acl_hit    <= verdict.valid && verdict.hit;
+      merged.acl_action <= verdict.action;
+      merged.acl_rule   <= verdict.rule_id;
     end
   end
 
   // Clear the ACL fields on a miss
   always_comb begin
-    result_next = merged_39;
-    if (!merged_39.acl_hit) begin
+    result_next = merged;
+    if (!merged.acl_hit) begin
       result_next.acl_action = '0;
       result_next.acl_rule   = '0;
     end
@@ -114,17 +115,17 @@ module fhd_res
   // Load the output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_40 <= 1'b0;
+      out_valid <= 1'b0;
     end else begin
-      valid_40 <= valid_39;
+      out_valid <= merged_valid;
     end
   end
 
   // Hold the result port quiet from the first cycle of a reset
-  assign res_valid = valid_40 && rst_n;
+  assign res_valid = out_valid && rst_n;
 
   always_ff @(posedge clk) begin
-    if (valid_39) begin
+    if (merged_valid) begin
       result <= result_next;
     end
   end

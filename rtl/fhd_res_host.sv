@@ -15,7 +15,7 @@ module fhd_res_host
 );
 
   localparam int unsigned CANDIDATES = HOST_WAYS * HOST_SLOTS;
-  localparam int unsigned LINE_DEPTH = OFS_MERGE - OFS_PROBE - 1;
+  localparam int unsigned LINE_DEPTH = OFS_MERGE - OFS_PROBE - LAT_HOST;
   localparam int unsigned WAY_SEED[HOST_WAYS] = '{311, 313};
 
   typedef struct packed {
@@ -27,11 +27,13 @@ module fhd_res_host
   logic                                          lookup_en;
   logic         [ HOST_WAYS-1:0][HOST_ROW_W-1:0] row_word;
   host_row_t    [ HOST_WAYS-1:0]                 row;
-  logic                                          valid_4;
-  logic                                          read_4;
-  logic         [     TAG_W-1:0]                 tag_4;
-  logic         [     VRF_W-1:0]                 vrf_4;
-  logic         [    ADDR_W-1:0]                 addr_4;
+  logic         [  LAT_HOST-1:0]                 probe_valid;
+  logic         [  LAT_HOST-1:0]                 probe_read;
+  logic         [  LAT_HOST-1:0][     TAG_W-1:0] probe_tag;
+  logic         [  LAT_HOST-1:0][     VRF_W-1:0] probe_vrf;
+  logic         [  LAT_HOST-1:0][    ADDR_W-1:0] probe_addr;
+  logic                                          compare_valid;
+  logic                                          compare_read;
   host_slot_t   [CANDIDATES-1:0]                 candidate;
   logic         [CANDIDATES-1:0]                 slot_match;
   host_result_t                                  probe_result;
@@ -47,6 +49,7 @@ module fhd_res_host
         .WIDTH      (HOST_ROW_W),
         .PORT_ADDR_W(HOST_INDEX_W),
         .OFFSET     (OFS_PROBE),
+        .LATENCY    (LAT_HOST),
         .SWEPT      (1'b1),
         .SEED       (WAY_SEED[w])
     ) u_bank (
@@ -60,24 +63,25 @@ module fhd_res_host
     );
   end
 
-  // Hold the probe for the compare
+  // Hold the probe until its rows arrive
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_4 <= 1'b0;
-      read_4  <= 1'b0;
+      probe_valid <= '0;
+      probe_read  <= '0;
     end else begin
-      valid_4 <= host.valid;
-      read_4  <= lookup_en;
+      probe_valid <= {probe_valid[LAT_HOST-2:0], host.valid};
+      probe_read  <= {probe_read[LAT_HOST-2:0], lookup_en};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (host.valid) begin
-      tag_4  <= host.tag;
-      vrf_4  <= host.vrf;
-      addr_4 <= host.addr;
-    end
+    probe_tag  <= {probe_tag[LAT_HOST-2:0], host.tag};
+    probe_vrf  <= {probe_vrf[LAT_HOST-2:0], host.vrf};
+    probe_addr <= {probe_addr[LAT_HOST-2:0], host.addr};
   end
+
+  assign compare_valid = probe_valid[LAT_HOST-1];
+  assign compare_read  = probe_read[LAT_HOST-1];
 
   // Compare every slot of both rows
   always_comb begin
@@ -88,14 +92,15 @@ module fhd_res_host
       end
     end
     for (int c = 0; c < CANDIDATES; c++) begin
-      slot_match[c] = read_4 && candidate[c].valid && (candidate[c].vrf == vrf_4) &&
-          (candidate[c].addr == addr_4);
+      slot_match[c] = compare_read && candidate[c].valid &&
+          (candidate[c].vrf == probe_vrf[LAT_HOST-1]) &&
+          (candidate[c].addr == probe_addr[LAT_HOST-1]);
     end
   end
 
   // Take the lowest way, then the lowest slot
   always_comb begin
-    probe_result.tag = tag_4;
+    probe_result.tag = probe_tag[LAT_HOST-1];
     probe_result.hit = |slot_match;
     probe_result.next_hop = '0;
     for (int c = CANDIDATES - 1; c >= 0; c--) begin
@@ -110,7 +115,7 @@ module fhd_res_host
     if (!rst_n) begin
       line_valid <= '0;
     end else begin
-      line_valid <= {line_valid[LINE_DEPTH-2:0], valid_4};
+      line_valid <= {line_valid[LINE_DEPTH-2:0], compare_valid};
     end
   end
 

@@ -52,7 +52,7 @@ module fhd_bank_chk
 endmodule
 
 bind fhd_bank fhd_bank_chk #(
-    .REQUEST_W(1 + PORT_ADDR_W + WIDTH)
+    .REQUEST_W(1 + PORT_ADDR_W + PORT_DATA_W)
 ) u_bank_chk (
     .clk         (clk),
     .rst_n       (rst_n),

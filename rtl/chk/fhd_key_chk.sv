@@ -8,6 +8,7 @@ module fhd_key_chk
     input logic                                             clk,
     input logic                                             rst_n,
     input logic                                             accept,
+    input logic                                             root_read,
     input logic                                             walk_valid,
     input logic       [   TRIE_KEY_W-1:0]                   trie_key,
     input logic                                             probe_valid,
@@ -28,8 +29,10 @@ module fhd_key_chk
 );
 
   localparam int unsigned V4_TAIL_W = TRIE_KEY_W - V4_KEY_OFFSET - V4_ADDR_W;
+  localparam int unsigned WALK_DELAY = OFS_LEVEL0 - OFS_PROBE;
 
-  logic       [    OFS_PROBE-1:0] accepted;
+  logic       [   OFS_LEVEL0-1:0] accepted;
+  logic       [   WALK_DELAY-1:0] probe_v4;
   logic                           tuple_write;
   logic       [      TUPLE_W-1:0] tuple_write_index;
   tuple_cfg_t                     tuple_write_value;
@@ -38,20 +41,26 @@ module fhd_key_chk
   range_cfg_t                     range_write_value;
   logic                           buckets_in_range;
 
-  // Track accepted keys to the probe cycle
+  // Track accepted keys to level 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       accepted <= '0;
     end else begin
-      accepted <= {accepted[OFS_PROBE-2:0], accept};
+      accepted <= {accepted[OFS_LEVEL0-2:0], accept};
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid == accepted[OFS_PROBE-1])
-  else $error("walk valid out of step with key acceptance");
+  assert property (@(posedge clk) disable iff (!rst_n) root_read == accepted[OFS_ROOT-1])
+  else $error("root read out of step with key acceptance");
 
-  assert property (@(posedge clk) disable iff (!rst_n) probe_valid == walk_valid && host_valid == walk_valid)
-  else $error("walk, probe and host valid differ");
+  assert property (@(posedge clk) disable iff (!rst_n) probe_valid == accepted[OFS_PROBE-1])
+  else $error("probe valid out of step with key acceptance");
+
+  assert property (@(posedge clk) disable iff (!rst_n) host_valid == probe_valid)
+  else $error("probe and host valid differ");
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid == accepted[OFS_LEVEL0-1])
+  else $error("walk valid out of step with key acceptance");
 
   // Check IPv4 placement
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,8 +68,17 @@ module fhd_key_chk
       probe_key.dst[ADDR_W-1:V4_ADDR_W] == '0)
   else $error("IPv4 key has upper address bits set");
 
+  // Follow the key family from the probe to level 0
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_v4 <= '0;
+    end else begin
+      probe_v4 <= WALK_DELAY'({probe_v4, probe_valid && !host_enable});
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && !host_enable |-> trie_key[TRIE_KEY_W-1-:V4_KEY_OFFSET] == '0 &&
+      walk_valid && probe_v4[WALK_DELAY-1] |-> trie_key[TRIE_KEY_W-1-:V4_KEY_OFFSET] == '0 &&
       trie_key[V4_TAIL_W-1:0] == '0)
   else $error("IPv4 trie key not at its offset");
 
@@ -111,6 +129,7 @@ bind fhd_key fhd_key_chk u_key_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .accept      (accept),
+    .root_read   (u_root.lookup_en),
     .walk_valid  (walk.valid),
     .trie_key    (walk.trie_key),
     .probe_valid (probe.valid),
