@@ -18,33 +18,27 @@ module fhd_aupd_hash
 );
 
   localparam int unsigned WAYS = 2;
-  localparam int unsigned SCALED_W = HASH_W + 3;
 
-  logic [WAYS-1:0][HASH_W-1:0] hash_d;
-  logic [WAYS-1:0][HASH_W-1:0] hash_q;
-  logic                        hash_valid_q;
+  typedef logic [HASH_W-1:0][IN_W-1:0] matrix_t;
 
-  // Fold the input through each matrix column
-  always_comb begin
-    for (int unsigned j = 0; j < HASH_W; j++) begin
-      hash_d[0][j] = ^(in_data & WAY0[j]);
-      hash_d[1][j] = ^(in_data & WAY1[j]);
-    end
-  end
+  localparam matrix_t WAY_MATRIX[WAYS] = '{WAY0, WAY1};
 
-  always_ff @(posedge clk) begin
-    hash_q <= hash_d;
-  end
+  logic hash_valid_q;
 
-  // Scale to the row count with a shift and add
+  // Fold and scale each way, loading every cycle
   for (genvar way = 0; way < WAYS; way++) begin : g_way
-    logic [SCALED_W-1:0] scaled;
-
-    assign scaled = (SCALED_W'(hash_q[way]) << 2) + SCALED_W'(hash_q[way]);
-
-    always_ff @(posedge clk) begin
-      bucket[way] <= INDEX_W'(scaled >> SHIFT);
-    end
+    fhd_h3_fold #(
+        .IN_W   (IN_W),
+        .INDEX_W(INDEX_W),
+        .SHIFT  (SHIFT),
+        .MATRIX (WAY_MATRIX[way])
+    ) u_fold (
+        .clk     (clk),
+        .fold_en (1'b1),
+        .value   (in_data),
+        .scale_en(1'b1),
+        .bucket  (bucket[way])
+    );
   end
 
   always_ff @(posedge clk) begin

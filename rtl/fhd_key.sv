@@ -16,10 +16,9 @@ module fhd_key
           fhd_host_if.key     host
 );
 
-  localparam int unsigned SCALED_W = HASH_W + 3;
   localparam int unsigned ROOT_SEED = 101;
 
-  // Hashing takes a fold stage and a scale stage ahead of the probe
+  // Hashing folds beside the first key register and scales in the next cycle
   localparam int unsigned HASH_STAGES = 2;
   localparam int unsigned HASH_START = OFS_PROBE - HASH_STAGES;
 
@@ -50,26 +49,9 @@ module fhd_key
   logic       [            ROOT_W-1:0]                   root_word;
   root_t                                                 root;
   logic       [        TRIE_KEY_W-1:0]                   trie_key;
-  logic       [         HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket_d;
-  logic       [         HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket_q;
+  logic       [         HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket;
   tuple_cfg_t [        ACL_TUPLES-1:0]                   tuples;
   range_cfg_t [            RANGES-1:0]                   ranges;
-
-  function automatic logic [HASH_W-1:0] h3_hash(input logic [HOST_HASH_IN_W-1:0] value,
-                                                input host_matrix_t matrix);
-    logic [HASH_W-1:0] hash;
-    for (int j = 0; j < HASH_W; j++) begin
-      hash[j] = ^(value & matrix[j]);
-    end
-    return hash;
-  endfunction
-
-  // Scale by five with a shift and an add, then keep the row bits
-  function automatic logic [HOST_INDEX_W-1:0] host_row(input logic [HASH_W-1:0] hash);
-    logic [SCALED_W-1:0] scaled;
-    scaled = {hash, 2'b00} + SCALED_W'(hash);
-    return HOST_INDEX_W'(scaled >> HOST_BUCKET_SHIFT);
-  endfunction
 
   // Clear the upper address bits of IPv4 keys
   always_comb begin
@@ -159,17 +141,19 @@ module fhd_key
   );
 
   // Hash VRF and address for both host ways
-  always_comb begin
-    for (int w = 0; w < HOST_WAYS; w++) begin
-      host_bucket_d[w] =
-          host_row(h3_hash({key_q[HASH_START+1].vrf, key_q[HASH_START+1].dst}, WAY_MATRIX[w]));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[HASH_START+1]) begin
-      host_bucket_q <= host_bucket_d;
-    end
+  for (genvar w = 0; w < HOST_WAYS; w++) begin : g_host_way
+    fhd_h3_fold #(
+        .IN_W   (HOST_HASH_IN_W),
+        .INDEX_W(HOST_INDEX_W),
+        .SHIFT  (HOST_BUCKET_SHIFT),
+        .MATRIX (WAY_MATRIX[w])
+    ) u_fold (
+        .clk     (clk),
+        .fold_en (valid_q[HASH_START]),
+        .value   ({key_q[HASH_START].vrf, key_q[HASH_START].dst}),
+        .scale_en(valid_q[HASH_START+1]),
+        .bucket  (host_bucket[w])
+    );
   end
 
   // Place the address in the trie key
@@ -223,6 +207,6 @@ module fhd_key
   assign host.enable = (key_q[OFS_PROBE].family == FAMILY_V6);
   assign host.vrf = key_q[OFS_PROBE].vrf;
   assign host.addr = key_q[OFS_PROBE].dst;
-  assign host.bucket = host_bucket_q;
+  assign host.bucket = host_bucket;
 
 endmodule

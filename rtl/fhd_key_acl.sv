@@ -15,8 +15,6 @@ module fhd_key_acl
     output logic       [ ACL_BANKS-1:0][ACL_INDEX_W-1:0] bucket
 );
 
-  localparam int unsigned SCALED_W = HASH_W + 3;
-
   typedef logic [HASH_W-1:0][ACL_KEY_W-1:0] acl_matrix_t;
 
   localparam acl_matrix_t WAY_MATRIX[ACL_WAYS] = '{
@@ -24,29 +22,12 @@ module fhd_key_acl
       fhd_h3_pkg::H3_ACL_WAY1
   };
 
-  logic     [ACL_TUPLES-1:0]                  claimed;
-  logic     [ACL_TUPLES-1:0]                  active;
-  acl_key_t [ACL_TUPLES-1:0]                  masked;
-  logic     [    RANGES-1:0]                  range_match;
-  logic     [ACL_TUPLES-1:0]                  active_2;
-  acl_key_t [ACL_TUPLES-1:0]                  masked_2;
-  logic     [    RANGES-1:0]                  range_hit_2;
-  logic     [ ACL_BANKS-1:0][ACL_INDEX_W-1:0] bucket_2;
-
-  function automatic logic [HASH_W-1:0] h3_hash(input acl_key_t value, input acl_matrix_t matrix);
-    logic [HASH_W-1:0] hash;
-    for (int j = 0; j < HASH_W; j++) begin
-      hash[j] = ^(value & matrix[j]);
-    end
-    return hash;
-  endfunction
-
-  // Scale by five with a shift and an add, then keep the row bits
-  function automatic logic [ACL_INDEX_W-1:0] acl_row(input logic [HASH_W-1:0] hash);
-    logic [SCALED_W-1:0] scaled;
-    scaled = {hash, 2'b00} + SCALED_W'(hash);
-    return ACL_INDEX_W'(scaled >> ACL_BUCKET_SHIFT);
-  endfunction
+  logic     [ACL_TUPLES-1:0] claimed;
+  logic     [ACL_TUPLES-1:0] active;
+  acl_key_t [ACL_TUPLES-1:0] masked;
+  logic     [    RANGES-1:0] range_match;
+  logic     [ACL_TUPLES-1:0] active_2;
+  logic     [    RANGES-1:0] range_hit_2;
 
   // Find odd tuples claimed by an IPv6 partner
   always_comb begin
@@ -78,30 +59,33 @@ module fhd_key_acl
     end
   end
 
-  // Register stage 1
+  // Fold every tuple in both ways beside the masking, then scale
+  for (genvar t = 0; t < ACL_TUPLES; t++) begin : g_tuple
+    for (genvar w = 0; w < ACL_WAYS; w++) begin : g_way
+      fhd_h3_fold #(
+          .IN_W   (ACL_KEY_W),
+          .INDEX_W(ACL_INDEX_W),
+          .SHIFT  (ACL_BUCKET_SHIFT),
+          .MATRIX (WAY_MATRIX[w])
+      ) u_fold (
+          .clk     (clk),
+          .fold_en (stage1_valid),
+          .value   (masked[t]),
+          .scale_en(stage2_valid),
+          .bucket  (bucket[t*ACL_WAYS+w])
+      );
+    end
+  end
+
+  // Register the tuple and range flags beside the hash
   always_ff @(posedge clk) begin
     if (stage1_valid) begin
       active_2    <= active;
-      masked_2    <= masked;
       range_hit_2 <= range_match;
     end
-  end
-
-  // Hash every tuple in both ways
-  always_comb begin
-    for (int t = 0; t < ACL_TUPLES; t++) begin
-      for (int w = 0; w < ACL_WAYS; w++) begin
-        bucket_2[t*ACL_WAYS+w] = acl_row(h3_hash(masked_2[t], WAY_MATRIX[w]));
-      end
-    end
-  end
-
-  // Register stage 2
-  always_ff @(posedge clk) begin
     if (stage2_valid) begin
       tuple_active <= active_2;
       range_hit    <= range_hit_2;
-      bucket       <= bucket_2;
     end
   end
 
