@@ -13,27 +13,35 @@ module fhd_bank
     parameter int unsigned SEED = 1,
     localparam int unsigned ROW_ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    fhd_slot_if.unit               slot,
-    input  logic                   lookup_en,
+    input  logic                              clk,
+    input  logic                              rst_n,
+           fhd_slot_if.unit                   slot,
+    input  logic                              lookup_en,
     // Node banks share one address width, and the smaller ones ignore the top bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [PORT_ADDR_W-1:0] lookup_addr,
+    input  logic            [PORT_ADDR_W-1:0] lookup_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [WIDTH-1:0]       rdata,
-    fhd_bank_if.bank               port
+    output logic            [      WIDTH-1:0] rdata,
+           fhd_bank_if.bank                   port
 );
 
   localparam logic [PHASE_W-1:0] UPDATE_PHASE = update_phase(OFFSET);
 
-  logic              update_cycle;
-  logic              sweep_write;
-  logic              ram_en;
-  logic              ram_we;
+  if (SWEPT && ROWS > SWEEP_ROWS) begin : g_sweep_check
+    $error("fhd_bank: %0d rows do not fit the %0d-row reset sweep", ROWS, SWEEP_ROWS);
+  end
+
+  if (LATENCY < 2) begin : g_latency_check
+    $error("fhd_bank: latency %0d is below the registered request and read data", LATENCY);
+  end
+
+  logic                  update_cycle;
+  logic                  sweep_write;
+  logic                  ram_en;
+  logic                  ram_we;
   logic [ROW_ADDR_W-1:0] ram_addr;
-  logic [WIDTH-1:0]  ram_wdata;
-  logic [LATENCY-1:0] read_pending;
+  logic [     WIDTH-1:0] ram_wdata;
+  logic [   LATENCY-1:0] read_pending;
 
   // Grant the update port in its own cycle only
   assign update_cycle = (slot.phase == UPDATE_PHASE) && !slot.sweep;
@@ -53,8 +61,8 @@ module fhd_bank
       ram_addr = ROW_ADDR_W'(slot.sweep_row);
       ram_wdata = '0;
     end else if (port.ack) begin
-      ram_en = 1'b1;
-      ram_we = port.we;
+      ram_en   = 1'b1;
+      ram_we   = port.we;
       ram_addr = ROW_ADDR_W'(port.addr);
     end
   end
@@ -84,6 +92,6 @@ module fhd_bank
   end
 
   assign port.rvalid = read_pending[LATENCY-1];
-  assign port.rdata = PORT_DATA_W'(rdata);
+  assign port.rdata  = PORT_DATA_W'(rdata);
 
 endmodule

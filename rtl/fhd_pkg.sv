@@ -494,7 +494,7 @@ package fhd_pkg;
   } result_t;
 
   // Reset sweep covers the deepest swept memory
-  localparam int unsigned SWEEP_ROWS = HOST_ROWS;
+  localparam int unsigned SWEEP_ROWS = (HOST_ROWS > ROOT_ROWS) ? HOST_ROWS : ROOT_ROWS;
   localparam int unsigned SWEEP_ROW_W = HOST_INDEX_W;
 
 endpackage

@@ -3,7 +3,8 @@
 module fhd_bank_chk
   import fhd_pkg::*;
 #(
-    parameter int unsigned REQUEST_W = 1
+    parameter int unsigned REQUEST_W = 1,
+    parameter int unsigned LATENCY   = RAM_LATENCY
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -20,7 +21,8 @@ module fhd_bank_chk
 
   localparam int unsigned WAIT_W = $clog2(SLOT_PERIOD + 1);
 
-  logic [WAIT_W-1:0] wait_count;
+  logic [ WAIT_W-1:0] wait_count;
+  logic [LATENCY-1:0] read_grants;
 
   // Lookups stay out of the update and sweep cycles
   assert property (@(posedge clk) disable iff (!rst_n) lookup_en |-> !update_cycle)
@@ -29,9 +31,27 @@ module fhd_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) lookup_en |-> !sweep_write)
   else $error("lookup access during a sweep write");
 
-  // Read data only follows a read grant
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> $past(ack && !we))
-  else $error("rvalid without a read ack");
+  // Grant only a held request, in the update cycle and never beside a sweep write
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> req && update_cycle)
+  else $error("ack without a request in the update cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> !sweep_write)
+  else $error("update access during a sweep write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_write |-> sweep)
+  else $error("sweep write outside the sweep");
+
+  // Return read data exactly the memory latency after each read grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_grants <= '0;
+    end else begin
+      read_grants <= LATENCY'({read_grants, ack && !we});
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid == read_grants[LATENCY-1])
+  else $error("rvalid not the memory latency after a read ack");
 
   // Requests hold until granted
   assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> req && $stable(request))
@@ -52,7 +72,8 @@ module fhd_bank_chk
 endmodule
 
 bind fhd_bank fhd_bank_chk #(
-    .REQUEST_W(1 + PORT_ADDR_W + PORT_DATA_W)
+    .REQUEST_W(1 + PORT_ADDR_W + PORT_DATA_W),
+    .LATENCY  (LATENCY)
 ) u_bank_chk (
     .clk         (clk),
     .rst_n       (rst_n),
