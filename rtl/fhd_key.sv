@@ -74,10 +74,9 @@ module fhd_key
   end
 
   // Carry the key to the probe
+  // The first register loads every cycle to keep key_valid off its enables.
   always_ff @(posedge clk) begin
-    if (accept) begin
-      key_q[1] <= key_clean;
-    end
+    key_q[1] <= key_clean;
     for (int unsigned stage = 2; stage <= OFS_PROBE; stage++) begin
       if (valid_q[stage-1]) begin
         key_q[stage] <= key_q[stage-1];

@@ -4,25 +4,45 @@ module fhd_bank_chk
   import fhd_pkg::*;
 #(
     parameter int unsigned REQUEST_W = 1,
-    parameter int unsigned LATENCY   = RAM_LATENCY
+    parameter int unsigned LATENCY = RAM_LATENCY,
+    parameter int unsigned ROWS = 1,
+    parameter int unsigned ROW_ADDR_W = 1,
+    parameter logic [PHASE_W-1:0] UPDATE_PHASE = '0,
+    parameter bit SWEPT = 1'b0
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 sweep,
-    input logic                 update_cycle,
-    input logic                 sweep_write,
-    input logic                 lookup_en,
-    input logic                 req,
-    input logic                 we,
-    input logic [REQUEST_W-1:0] request,
-    input logic                 ack,
-    input logic                 rvalid
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   sweep,
+    input logic [SWEEP_ROW_W-1:0] sweep_row,
+    input logic [    PHASE_W-1:0] phase,
+    input logic [ ROW_ADDR_W-1:0] sweep_addr,
+    input logic                   update_cycle,
+    input logic                   sweep_write,
+    input logic                   lookup_en,
+    input logic                   req,
+    input logic                   we,
+    input logic [  REQUEST_W-1:0] request,
+    input logic                   ack,
+    input logic                   rvalid
 );
 
   localparam int unsigned WAIT_W = $clog2(SLOT_PERIOD + 1);
 
   logic [ WAIT_W-1:0] wait_count;
   logic [LATENCY-1:0] read_grants;
+
+  // Match the early update and sweep decisions to the slot broadcast
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_cycle == (phase == UPDATE_PHASE && !sweep))
+  else $error("update cycle differs from the slot phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_write == (SWEPT && sweep && 32'(sweep_row) < ROWS))
+  else $error("sweep write differs from the sweep broadcast");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_write |-> sweep_addr == ROW_ADDR_W'(sweep_row))
+  else $error("sweep address differs from the sweep row");
 
   // Lookups stay out of the update and sweep cycles
   assert property (@(posedge clk) disable iff (!rst_n) lookup_en |-> !update_cycle)
@@ -73,11 +93,18 @@ endmodule
 
 bind fhd_bank fhd_bank_chk #(
     .REQUEST_W(1 + PORT_ADDR_W + PORT_DATA_W),
-    .LATENCY  (LATENCY)
+    .LATENCY(LATENCY),
+    .ROWS(ROWS),
+    .ROW_ADDR_W(ROW_ADDR_W),
+    .UPDATE_PHASE(UPDATE_PHASE),
+    .SWEPT(SWEPT)
 ) u_bank_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .sweep       (slot.sweep),
+    .sweep_row   (slot.sweep_row),
+    .phase       (slot.phase),
+    .sweep_addr  (sweep_addr),
     .update_cycle(update_cycle),
     .sweep_write (sweep_write),
     .lookup_en   (lookup_en),
