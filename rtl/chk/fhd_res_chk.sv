@@ -9,6 +9,10 @@ module fhd_res_chk
     input logic                                  rst_n,
     input logic                                  host_valid,
     input logic                                  best_valid,
+    input logic                                  compare_valid,
+    input logic                                  merge_valid,
+    input logic                                  trie_hit,
+    input logic                                  result_read,
     input logic                                  verdict_valid,
     input logic       [HOST_WAYS*HOST_SLOTS-1:0] slot_match,
     input host_slot_t [HOST_WAYS*HOST_SLOTS-1:0] candidate,
@@ -21,6 +25,7 @@ module fhd_res_chk
 
   logic [TRACK_DEPTH-1:0] probed;
   logic                   matches_agree;
+  logic [ LAT_RESULT-1:0] reads;
 
   // Track host probes to the output
   always_ff @(posedge clk) begin
@@ -31,8 +36,29 @@ module fhd_res_chk
     end
   end
 
+  assert property (@(posedge clk) disable iff (!rst_n) compare_valid == probed[LAT_HOST-1])
+  else $error("host compare not the host latency after the probe");
+
   assert property (@(posedge clk) disable iff (!rst_n) best_valid == probed[OFS_RESULT-OFS_PROBE-1])
   else $error("best valid out of step with the host probe");
+
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid == probed[OFS_MERGE-OFS_PROBE-1])
+  else $error("host result out of step with the merge");
+
+  // Check the result word meets its lookup at the merge
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads <= '0;
+    end else begin
+      reads <= {reads[LAT_RESULT-2:0], result_read};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) trie_hit == reads[LAT_RESULT-1])
+  else $error("result word not the result latency after its read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) trie_hit |-> merge_valid)
+  else $error("result word outside the merge cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid == probed[OFS_MERGE-OFS_PROBE-1])
@@ -77,6 +103,10 @@ bind fhd_res fhd_res_chk u_res_chk (
     .rst_n        (rst_n),
     .host_valid   (host.valid),
     .best_valid   (best.valid),
+    .compare_valid(u_host.compare_valid),
+    .merge_valid  (merge_valid),
+    .trie_hit     (trie_hit),
+    .result_read  (result_read),
     .verdict_valid(verdict.valid),
     .slot_match   (u_host.slot_match),
     .candidate    (u_host.candidate),
