@@ -14,36 +14,38 @@ module fhd_acl
           fhd_acl_out_if.acl verdict
 );
 
-  // Winner leaves the resolve tree in cycle 9 and is delayed to the merge cycle
-  localparam int unsigned RESOLVED_CYCLE = OFS_PROBE + 2 + RESOLVE_CYCLES;
+  // Bank rows arrive LAT_ACL cycles after the probe and are compared in that cycle. The winner
+  // leaves the resolve tree and is delayed to the merge cycle.
+  localparam int unsigned COMPARE_CYCLE = OFS_PROBE + LAT_ACL;
+  localparam int unsigned RESOLVED_CYCLE = COMPARE_CYCLE + 1 + RESOLVE_CYCLES;
   localparam int unsigned ALIGN_STAGES = OFS_MERGE - RESOLVED_CYCLE;
   localparam int unsigned SEED_BASE = 301;
 
-  tuple_cfg_t     [        ACL_TUPLES-1:0]                tuples;
-  logic           [      ACL_TUPLES/2-1:0]                pair_v6;
-  logic           [        ACL_TUPLES-1:0]                tuple_read;
-  logic           [         ACL_ROW_W-1:0]                bank_rdata        [ACL_BANKS];
-  acl_row_t       [         ACL_BANKS-1:0]                rows;
+  tuple_cfg_t     [        ACL_TUPLES-1:0]                 tuples;
+  logic           [      ACL_TUPLES/2-1:0]                 pair_v6;
+  logic           [        ACL_TUPLES-1:0]                 tuple_read;
+  logic           [         ACL_ROW_W-1:0]                 bank_rdata        [ACL_BANKS];
+  acl_row_t       [         ACL_BANKS-1:0]                 rows;
 
-  logic                                                   compare_valid;
-  acl_key_t                                               compare_key;
-  logic           [        ACL_TUPLES-1:0]                compare_active;
-  logic           [            RANGES-1:0]                compare_range_hit;
+  logic           [           LAT_ACL-1:0]                 probe_valid_q;
+  acl_key_t       [           LAT_ACL-1:0]                 probe_key_q;
+  logic           [           LAT_ACL-1:0][ACL_TUPLES-1:0] probe_active_q;
+  logic           [           LAT_ACL-1:0][    RANGES-1:0] probe_range_hit_q;
 
-  logic                                                   bank_valid;
-  acl_candidate_t [    ACL_CANDIDATES-1:0]                bank_candidates;
-  acl_candidate_t [     STASH_ENTRIES-1:0]                stash_candidates;
-  acl_candidate_t [RESOLVE_CANDIDATES-1:0]                candidates;
+  logic                                                    bank_valid;
+  acl_candidate_t [    ACL_CANDIDATES-1:0]                 bank_candidates;
+  acl_candidate_t [     STASH_ENTRIES-1:0]                 stash_candidates;
+  acl_candidate_t [RESOLVE_CANDIDATES-1:0]                 candidates;
 
-  logic                                                   resolved_valid;
-  logic                                                   resolved_hit;
-  logic           [         RULE_ID_W-1:0]                resolved_rule_id;
-  logic           [          ACTION_W-1:0]                resolved_action;
+  logic                                                    resolved_valid;
+  logic                                                    resolved_hit;
+  logic           [         RULE_ID_W-1:0]                 resolved_rule_id;
+  logic           [          ACTION_W-1:0]                 resolved_action;
 
-  logic           [      ALIGN_STAGES-1:0]                align_valid;
-  logic           [      ALIGN_STAGES-1:0]                align_hit;
-  logic           [      ALIGN_STAGES-1:0][RULE_ID_W-1:0] align_rule_id;
-  logic           [      ALIGN_STAGES-1:0][ ACTION_W-1:0] align_action;
+  logic           [      ALIGN_STAGES-1:0]                 align_valid;
+  logic           [      ALIGN_STAGES-1:0]                 align_hit;
+  logic           [      ALIGN_STAGES-1:0][ RULE_ID_W-1:0] align_rule_id;
+  logic           [      ALIGN_STAGES-1:0][  ACTION_W-1:0] align_action;
 
   assign tuples = cfg.tuples;
 
@@ -71,6 +73,7 @@ module fhd_acl
         .WIDTH(ACL_ROW_W),
         .PORT_ADDR_W(ACL_INDEX_W),
         .OFFSET(OFS_PROBE),
+        .LATENCY(LAT_ACL),
         .SWEPT(1'b1),
         .SEED(SEED_BASE + bank)
     ) u_bank (
@@ -86,19 +89,24 @@ module fhd_acl
     assign rows[bank] = acl_row_t'(bank_rdata[bank]);
   end
 
-  // Hold the probe for the compare cycle
+  // Carry the probe to the cycle its rows arrive. The stash takes it one cycle after the probe.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      compare_valid <= 1'b0;
+      probe_valid_q <= '0;
     end else begin
-      compare_valid <= probe.valid;
+      probe_valid_q <= {probe_valid_q[LAT_ACL-2:0], probe.valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    compare_key <= probe.key;
-    compare_active <= probe.tuple_active;
-    compare_range_hit <= probe.range_hit;
+    probe_key_q[0] <= probe.key;
+    probe_active_q[0] <= probe.tuple_active;
+    probe_range_hit_q[0] <= probe.range_hit;
+    for (int unsigned stage = 1; stage < LAT_ACL; stage++) begin
+      probe_key_q[stage] <= probe_key_q[stage-1];
+      probe_active_q[stage] <= probe_active_q[stage-1];
+      probe_range_hit_q[stage] <= probe_range_hit_q[stage-1];
+    end
   end
 
   // Compare bank slots and stash entries
@@ -107,10 +115,10 @@ module fhd_acl
       .rst_n(rst_n),
       .tuples(tuples),
       .pair_v6(pair_v6),
-      .probe_valid(compare_valid),
-      .key(compare_key),
-      .tuple_active(compare_active),
-      .range_hit(compare_range_hit),
+      .probe_valid(probe_valid_q[LAT_ACL-1]),
+      .key(probe_key_q[LAT_ACL-1]),
+      .tuple_active(probe_active_q[LAT_ACL-1]),
+      .range_hit(probe_range_hit_q[LAT_ACL-1]),
       .rows(rows),
       .candidates_valid(bank_valid),
       .candidates(bank_candidates)
@@ -122,10 +130,10 @@ module fhd_acl
       .slot(slot),
       .stash(stash),
       .tuples(tuples),
-      .probe_valid(compare_valid),
-      .key(compare_key),
-      .tuple_active(compare_active),
-      .range_hit(compare_range_hit),
+      .probe_valid(probe_valid_q[0]),
+      .key(probe_key_q[0]),
+      .tuple_active(probe_active_q[0]),
+      .range_hit(probe_range_hit_q[0]),
       .candidates(stash_candidates)
   );
 

@@ -418,6 +418,7 @@ module fhd_aupd
           valid: 1'b1,
           tuple: cmd_q.tuple,
           bucket: acl_bucket,
+          mask: cfg.tuples[cmd_q.tuple].mask,
           rule: rule
       };
   assign stash.wr_req = stash_wr_req;

@@ -523,6 +523,7 @@ package fhd_acl_tb_pkg;
       for (int unsigned way = 0; way < ACL_WAYS; way++) begin
         entry.bucket[way] = ACL_INDEX_W'(bucket_of(rule.tuple, way, rule.rule.key));
       end
+      entry.mask = cfg.tuples[rule.tuple].mask;
       entry.rule = rule.rule;
       return entry;
     endfunction

@@ -154,6 +154,7 @@ module fhd_aupd_tb;
         .WIDTH(ACL_ROW_W),
         .PORT_ADDR_W(ACL_INDEX_W),
         .OFFSET(OFS_PROBE),
+        .LATENCY(LAT_ACL),
         .SWEPT(1'b1),
         .SEED(100 + b)
     ) u_bank (
@@ -177,6 +178,7 @@ module fhd_aupd_tb;
         .WIDTH(HOST_ROW_W),
         .PORT_ADDR_W(HOST_INDEX_W),
         .OFFSET(OFS_PROBE),
+        .LATENCY(LAT_HOST),
         .SWEPT(1'b1),
         .SEED(200 + w)
     ) u_bank (

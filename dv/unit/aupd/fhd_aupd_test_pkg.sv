@@ -358,16 +358,27 @@ package fhd_aupd_test_pkg;
       watched_t hot[$];
       bit hot_seen[string];
       int unsigned seen_writes;
-      int pending;
+      int unsigned pending[$];
+      longint unsigned pending_due[$];
+      stash_entry_t [STASH_ENTRIES-1:0] stash_history[$];
+      longint unsigned tick;
       int unsigned next;
       seen_writes = 0;
-      pending = -1;
       next = 0;
-      while (!watch_stop || pending >= 0) begin
+      tick = 0;
+      while (!watch_stop || pending.size() > 0) begin
         @(negedge vif.clk);
-        if (pending >= 0) begin
-          check_probe(host, tuple, wide, hot[pending]);
-          pending = -1;
+        tick++;
+
+        // Keep the stash of the last LAT_ACL cycles. A probe sees the stash of the cycle after it.
+        stash_history.push_back(vif.stash);
+        if (stash_history.size() > LAT_ACL) begin
+          void'(stash_history.pop_front());
+        end
+        if (pending.size() > 0 && pending_due[0] == tick) begin
+          check_probe(host, tuple, wide, hot[pending[0]], stash_history[0]);
+          void'(pending.pop_front());
+          void'(pending_due.pop_front());
         end
         while (seen_writes < write_rows.size()) begin
           int unsigned bank;
@@ -414,11 +425,14 @@ package fhd_aupd_test_pkg;
         vif.peek_acl_en  = 1'b0;
         vif.peek_host_en = 1'b0;
         if (!watch_stop && hot.size() > 0 && vif.phase != TABLE_PHASE) begin
-          pending = next % hot.size();
+          int unsigned index;
+          index = next % hot.size();
           next++;
+          pending.push_back(index);
+          pending_due.push_back(tick + (host ? LAT_HOST : LAT_ACL));
           for (int w = 0; w < 2; w++) begin
-            vif.peek_acl_addr[w]  = ACL_INDEX_W'(hot[pending].bucket[w]);
-            vif.peek_host_addr[w] = HOST_INDEX_W'(hot[pending].bucket[w]);
+            vif.peek_acl_addr[w]  = ACL_INDEX_W'(hot[index].bucket[w]);
+            vif.peek_host_addr[w] = HOST_INDEX_W'(hot[index].bucket[w]);
           end
           if (host) begin
             vif.peek_host_en = 1'b1;
@@ -433,7 +447,8 @@ package fhd_aupd_test_pkg;
 
     // Look for one probed entry in both of its rows, and in the stash for a rule
     function void check_probe(input bit host, input int unsigned tuple, input bit wide,
-                              input watched_t entry);
+                              input watched_t entry,
+                              input stash_entry_t [STASH_ENTRIES-1:0] stash);
       bit present;
       present = 1'b0;
       for (int w = 0; w < 2; w++) begin
@@ -455,8 +470,8 @@ package fhd_aupd_test_pkg;
       end
       if (!host) begin
         for (int i = 0; i < STASH_ENTRIES; i++) begin
-          present |= vif.stash[i].valid && (vif.stash[i].tuple == TUPLE_W'(tuple)) &&
-              (vif.stash[i].rule == entry.rule);
+          present |= stash[i].valid && (stash[i].tuple == TUPLE_W'(tuple)) &&
+              (stash[i].rule == entry.rule);
         end
       end
       probes++;
@@ -608,22 +623,27 @@ package fhd_aupd_test_pkg;
 
     // Read every ACL bank back through the lookup port
     task read_acl_image();
-      int pending;
+      int unsigned pending[$];
+      longint unsigned pending_due[$];
+      longint unsigned tick;
       int unsigned row;
-      pending = -1;
-      row = 0;
-      while (row < ACL_ROWS || pending >= 0) begin
+      row  = 0;
+      tick = 0;
+      while (row < ACL_ROWS || pending.size() > 0) begin
         @(negedge vif.clk);
-        if (pending >= 0) begin
+        tick++;
+        if (pending.size() > 0 && pending_due[0] == tick) begin
           for (int b = 0; b < ACL_BANKS; b++) begin
-            acl_image[b][pending] = vif.acl_rdata[b];
+            acl_image[b][pending[0]] = vif.acl_rdata[b];
           end
-          pending = -1;
+          void'(pending.pop_front());
+          void'(pending_due.pop_front());
         end
         if (row < ACL_ROWS && vif.phase != TABLE_PHASE) begin
           vif.peek_acl_en = 1'b1;
           vif.peek_acl_addr = {2{ACL_INDEX_W'(row)}};
-          pending = row;
+          pending.push_back(row);
+          pending_due.push_back(tick + LAT_ACL);
           row++;
         end else begin
           vif.peek_acl_en = 1'b0;
@@ -641,6 +661,7 @@ package fhd_aupd_test_pkg;
       vif.peek_host_addr = {2{HOST_INDEX_W'(row)}};
       @(negedge vif.clk);
       vif.peek_host_en = 1'b0;
+      repeat (LAT_HOST - 1) @(negedge vif.clk);
       for (int w = 0; w < HOST_WAYS; w++) begin
         rows[w] = vif.host_rdata[w];
       end
