@@ -100,9 +100,9 @@ module fhd_rupd
   logic                                          copy_we;
   logic    [       BANK_W-1:0]                   copy_bank;
   logic    [ BLOCK_ADDR_W-1:0]                   copy_addr;
-  logic    [       NODE_W-1:0]                   copy_wdata;
+  logic    [       WORD_W-1:0]                   copy_wdata;
   logic    [        POOLS-1:0]                   fresh_pending;
-  logic    [       NODE_W-1:0]                   fresh_word          [POOLS];
+  logic    [       WORD_W-1:0]                   fresh_word          [POOLS];
 
   // Publishing write
   logic                                          publish_root;
@@ -116,26 +116,26 @@ module fhd_rupd
   logic                                          write_valid;
   logic    [       BANK_W-1:0]                   write_bank;
   logic    [ BLOCK_ADDR_W-1:0]                   write_addr;
-  logic    [       NODE_W-1:0]                   write_wdata;
+  logic    [       WORD_W-1:0]                   write_wdata;
 
   // Single bank access in flight
   logic                                          acc_req;
   logic                                          acc_we;
   logic    [       BANK_W-1:0]                   acc_bank;
   logic    [ BLOCK_ADDR_W-1:0]                   acc_addr;
-  logic    [       NODE_W-1:0]                   acc_wdata;
+  logic    [       WORD_W-1:0]                   acc_wdata;
   logic                                          acc_ack;
   logic                                          acc_rvalid;
-  logic    [       NODE_W-1:0]                   acc_rdata;
+  logic    [       WORD_W-1:0]                   acc_rdata;
 
   // Per-bank requests of this engine
   logic    [        BANKS-1:0]                   own_req;
   logic    [        BANKS-1:0]                   own_we;
   logic    [ BLOCK_ADDR_W-1:0]                   own_addr            [BANKS];
-  logic    [       NODE_W-1:0]                   own_wdata           [BANKS];
+  logic    [       WORD_W-1:0]                   own_wdata           [BANKS];
   logic    [        BANKS-1:0]                   own_ack;
   logic    [        BANKS-1:0]                   own_rvalid;
-  logic    [       NODE_W-1:0]                   bank_rdata          [BANKS];
+  logic    [       WORD_W-1:0]                   bank_rdata          [BANKS];
 
   logic    [        POOLS-1:0]                   alloc_pending;
   logic    [       POOL_W-1:0]                   alloc_pool;
@@ -233,10 +233,10 @@ module fhd_rupd
       end
     end
 
-    assign fresh_word[node_level] = word;
+    assign fresh_word[node_level] = WORD_W'(word);
   end
 
-  assign fresh_word[POOL_RESULT] = NODE_W'(next_hop);
+  assign fresh_word[POOL_RESULT] = WORD_W'(next_hop);
 
   // Pick the next pool to allocate from, the next block to return and the next to unlink
   always_comb begin
@@ -506,7 +506,7 @@ module fhd_rupd
             if (present) begin
               write_bank <= BANK_W'(POOL_RESULT);
               write_addr <= result_base + BLOCK_ADDR_W'(result_rank);
-              write_wdata <= NODE_W'(next_hop);
+              write_wdata <= WORD_W'(next_hop);
               state <= S_PUBLISH;
             end else begin
               status <= ST_NOT_FOUND;
@@ -610,13 +610,13 @@ module fhd_rupd
 
         S_COPY: begin
           if (copy_done) begin
-            write_wdata <= publish_word;
+            write_wdata <= WORD_W'(publish_word);
             write_bank  <= BANK_W'(publish_level);
             write_addr  <= BLOCK_ADDR_W'(publish_addr);
             if (publish_root) begin
               write_bank <= BANK_W'(BANK_ROOT);
               write_addr <= BLOCK_ADDR_W'({family, vrf});
-              write_wdata <= NODE_W'(root_t
+              write_wdata <= WORD_W'(root_t
 '{valid: publish_valid, ptr: publish_valid ? ROOT_PTR_W'(block_base[0]) : '0}
               );
             end

@@ -14,16 +14,16 @@ module fhd_rupd_copy
     input  logic [BLOCK_ADDR_W-1:0] dst,
     input  logic [     COUNT_W-1:0] count,
     input  logic [     COUNT_W-1:0] rank,
-    input  logic [      NODE_W-1:0] fresh,
+    input  logic [      WORD_W-1:0] fresh,
     output logic                    done,
     output logic                    acc_req,
     output logic                    acc_we,
     output logic [      BANK_W-1:0] acc_bank,
     output logic [BLOCK_ADDR_W-1:0] acc_addr,
-    output logic [      NODE_W-1:0] acc_wdata,
+    output logic [      WORD_W-1:0] acc_wdata,
     input  logic                    acc_ack,
     input  logic                    acc_rvalid,
-    input  logic [      NODE_W-1:0] acc_rdata
+    input  logic [      WORD_W-1:0] acc_rdata
 );
 
   typedef enum logic [2:0] {

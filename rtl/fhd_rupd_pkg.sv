@@ -14,6 +14,9 @@ package fhd_rupd_pkg;
   localparam int unsigned INT_INDEX_W = 6;
   localparam int unsigned EXT_INDEX_W = 6;
 
+  // Words on the engine's internal buses, wide enough for a level-7 row
+  localparam int unsigned WORD_W = NODE_PORT_W;
+
   function automatic logic [COUNT_W-1:0] popcount(input logic [EXT_BITMAP_W-1:0] bits);
     popcount = '0;
     for (int unsigned index = 0; index < EXT_BITMAP_W; index++) begin

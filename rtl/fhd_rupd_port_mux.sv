@@ -5,8 +5,9 @@ module fhd_rupd_port_mux
   import fhd_alloc_pkg::*;
 #(
     parameter int unsigned PORT_ADDR_W = NODE_ADDR_W,
-    parameter int unsigned PORT_DATA_W = NODE_W,
-    parameter int unsigned WORD_W = NODE_W
+    parameter int unsigned PORT_DATA_W = NODE_PORT_W,
+    parameter int unsigned WORD_W = NODE_PORT_W,
+    parameter int unsigned LATENCY = LAT_NODE
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -21,56 +22,70 @@ module fhd_rupd_port_mux
     input  logic                                 link_req,
     input  logic                                 link_we,
     input  logic              [BLOCK_ADDR_W-1:0] link_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  link_t                                link_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                 link_ack,
     output logic                                 link_rvalid,
     output logic              [      WORD_W-1:0] rdata,
            fhd_bank_if.engine                    port
 );
 
-  logic held;
-  logic held_owner;
-  logic last_owner;
-  logic read_owner;
-  logic owner;
+  logic                   pick_link;
+  logic                   req_q;
+  logic                   we_q;
+  logic                   owner_q;
+  logic                   last_owner;
+  logic [PORT_ADDR_W-1:0] addr_q;
+  logic [PORT_DATA_W-1:0] wdata_q;
+  logic [    LATENCY-1:0] read_owner;
 
-  // Keep a presented request with its owner until the grant, and alternate when both wait
-  always_comb begin
-    if (held) begin
-      owner = held_owner;
-    end else if (own_req && link_req) begin
-      owner = !last_owner;
-    end else begin
-      owner = link_req;
-    end
-  end
+  // Alternate between the two requesters when both wait
+  assign pick_link = link_req && (!own_req || !last_owner);
 
-  assign port.req = owner ? link_req : own_req;
-  assign port.we = owner ? link_we : own_we;
-  assign port.addr = owner ? PORT_ADDR_W'(link_addr) : PORT_ADDR_W'(own_addr);
-  assign port.wdata = owner ? PORT_DATA_W'(link_wdata) : PORT_DATA_W'(own_wdata);
-
-  assign own_ack = port.ack && !owner;
-  assign link_ack = port.ack && owner;
-  assign own_rvalid = port.rvalid && !read_owner;
-  assign link_rvalid = port.rvalid && read_owner;
-  assign rdata = WORD_W'(port.rdata);
-
+  // Register the request in front of the bank. A granted request leaves the register at once,
+  // and the register loads again one cycle later, because the requester drops its request only
+  // after it has seen the grant. The next update cycle is six cycles away, so nothing is lost.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held <= 1'b0;
-      held_owner <= 1'b0;
+      req_q <= 1'b0;
+      owner_q <= 1'b0;
       last_owner <= 1'b0;
-      read_owner <= 1'b0;
-    end else begin
-      held <= port.req && !port.ack;
-      held_owner <= owner;
-      if (port.ack) begin
-        last_owner <= owner;
-        read_owner <= owner;
-      end
+    end else if (port.ack) begin
+      req_q <= 1'b0;
+      last_owner <= owner_q;
+    end else if (!req_q) begin
+      req_q   <= own_req || link_req;
+      owner_q <= pick_link;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!req_q) begin
+      we_q    <= pick_link ? link_we : own_we;
+      addr_q  <= pick_link ? PORT_ADDR_W'(link_addr) : PORT_ADDR_W'(own_addr);
+      wdata_q <= pick_link ? PORT_DATA_W'(link_wdata) : PORT_DATA_W'(own_wdata);
+    end
+  end
+
+  assign port.req = req_q;
+  assign port.we = we_q;
+  assign port.addr = addr_q;
+  assign port.wdata = wdata_q;
+
+  assign own_ack = port.ack && !owner_q;
+  assign link_ack = port.ack && owner_q;
+
+  // Follow each grant's owner to its read data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_owner <= '0;
+    end else begin
+      read_owner <= {read_owner[LATENCY-2:0], owner_q};
+    end
+  end
+
+  assign own_rvalid = port.rvalid && !read_owner[LATENCY-1];
+  assign link_rvalid = port.rvalid && read_owner[LATENCY-1];
+  assign rdata = WORD_W'(port.rdata);
 
 endmodule

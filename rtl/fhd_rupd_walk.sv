@@ -18,7 +18,7 @@ module fhd_rupd_walk
     output logic    [ BLOCK_ADDR_W-1:0]                   acc_addr,
     input  logic                                          acc_ack,
     input  logic                                          acc_rvalid,
-    input  logic    [       NODE_W-1:0]                   acc_rdata,
+    input  logic    [       WORD_W-1:0]                   acc_rdata,
     output logic    [      LEVEL_W-1:0]                   prefix_level,
     output logic                                          long_prefix,
     output logic    [  INT_INDEX_W-1:0]                   int_index,
@@ -190,7 +190,7 @@ module fhd_rupd_walk
 
         W_NODE_WAIT: begin
           if (acc_rvalid) begin
-            node  <= acc_rdata;
+            node  <= acc_rdata[NODE_W-1:0];
             state <= W_NODE_COUNT;
           end
         end

@@ -17,7 +17,7 @@ module fhd_rupd_chk
     input logic      [       BANKS-1:0]                   own_req,
     input logic      [       BANKS-1:0]                   own_we,
     input logic      [BLOCK_ADDR_W-1:0]                   own_addr          [BANKS],
-    input logic      [      NODE_W-1:0]                   own_wdata         [BANKS],
+    input logic      [      WORD_W-1:0]                   own_wdata         [BANKS],
     input logic      [       BANKS-1:0]                   own_ack,
     input logic                                           publishing,
     input logic      [       POOLS-1:0]                   need_mask,
@@ -106,7 +106,7 @@ module fhd_rupd_chk
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [BLOCK_ADDR_W-1:0] addr;
-    logic [      NODE_W-1:0] wdata;
+    logic [      WORD_W-1:0] wdata;
 
     assign addr  = own_addr[bank];
     assign wdata = own_wdata[bank];

@@ -5,6 +5,7 @@ BUILD ?= $(REPO)/build/unit/rupd
 SEED ?= 1
 COMMANDS ?= 3000
 OPERATIONS ?= 20000
+JOBS ?= 2
 
 SHELL := /bin/bash
 
@@ -37,7 +38,7 @@ ALLOC := \
 	$(COMMON) \
 	$(CURDIR)/fhd_alloc_tb.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 -O2 \
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style
 
@@ -57,7 +58,7 @@ run: build
 
 build:
 	@mkdir -p $(BUILD)
-	@$(MAKE) -s -j 2 $(BUILD)/rupd/Vfhd_rupd_tb $(BUILD)/alloc/Vfhd_alloc_tb
+	@$(MAKE) -s -j 1 $(BUILD)/rupd/Vfhd_rupd_tb $(BUILD)/alloc/Vfhd_alloc_tb
 
 $(BUILD)/rupd/Vfhd_rupd_tb: $(RUPD)
 	@echo "building the rupd bench"

@@ -41,30 +41,39 @@ module fhd_alloc_tb
 
   assign stat.stash_used = '0;
 
-  // Bank model: each pool is granted one cycle in six, reads return a cycle later
+  // Bank model: each pool is granted one cycle in six, and read data returns after the bank's
+  // latency
   link_t memory[POOLS][MEMORY_ROWS];
-  logic read_pending;
-  link_t read_data;
+  logic [LAT_RESULT-1:0] read_pending;
+  link_t read_data[LAT_RESULT];
+  int unsigned read_latency;
+
+  assign read_latency = (link.mem_pool == POOL_W'(POOL_RESULT)) ? LAT_RESULT : LAT_NODE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase <= '0;
-      read_pending <= 1'b0;
+      read_pending <= '0;
     end else begin
       phase <= (phase == PHASE_W'(SLOT_PERIOD - 1)) ? '0 : phase + 1'b1;
-      read_pending <= link.mem_req && link.mem_ack && !link.mem_we;
+      read_pending <= read_pending >> 1;
+      for (int unsigned stage = 0; stage + 1 < LAT_RESULT; stage++) begin
+        read_data[stage] <= read_data[stage+1];
+      end
       if (link.mem_req && link.mem_ack) begin
         if (link.mem_we) begin
           memory[link.mem_pool][link.mem_addr] <= link.mem_wdata;
+        end else begin
+          read_pending[read_latency-1] <= 1'b1;
+          read_data[read_latency-1] <= memory[link.mem_pool][link.mem_addr];
         end
-        read_data <= memory[link.mem_pool][link.mem_addr];
       end
     end
   end
 
   assign link.mem_ack = link.mem_req && (32'(phase) == 32'(link.mem_pool) % SLOT_PERIOD);
-  assign link.mem_rvalid = read_pending;
-  assign link.mem_rdata = read_data;
+  assign link.mem_rvalid = read_pending[0];
+  assign link.mem_rdata = read_data[0];
 
   // Reference allocator: bump pointers, LIFO lists, split largest piece first, and a reserve
   // block per class carved from the top of each pool

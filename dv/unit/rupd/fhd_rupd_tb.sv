@@ -52,7 +52,7 @@ module fhd_rupd_bench
   ) root_port ();
   fhd_bank_if #(
       .ADDR_W(NODE_ADDR_W),
-      .DATA_W(NODE_W)
+      .DATA_W(NODE_PORT_W)
   ) node_port[LEVELS] ();
   fhd_bank_if #(
       .ADDR_W(RESULT_ADDR_W),
@@ -60,7 +60,7 @@ module fhd_rupd_bench
   ) result_port ();
 
   logic [ROOT_W-1:0] root_rdata;
-  logic [NODE_W-1:0] node_rdata[LEVELS];
+  logic [NODE7_W-1:0] node_rdata[LEVELS];
   logic [RESULT_W-1:0] result_rdata;
 
   always #1 clk = !clk;
@@ -89,6 +89,7 @@ module fhd_rupd_bench
       .WIDTH(ROOT_W),
       .PORT_ADDR_W(ROOT_INDEX_W),
       .OFFSET(OFS_ROOT),
+      .LATENCY(LAT_ROOT),
       .SWEPT(1'b1),
       .SEED(1)
   ) u_root (
@@ -104,9 +105,11 @@ module fhd_rupd_bench
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     fhd_bank #(
         .ROWS(LEVEL_ROWS[level]),
-        .WIDTH(NODE_W),
+        .WIDTH(level_width(level)),
         .PORT_ADDR_W(NODE_ADDR_W),
+        .PORT_DATA_W(NODE_PORT_W),
         .OFFSET(OFS_LEVEL0 + LEVEL_CYCLES * level),
+        .LATENCY(LAT_NODE),
         .SEED(2 + level)
     ) u_bank (
         .clk(clk),
@@ -114,7 +117,7 @@ module fhd_rupd_bench
         .slot(slot),
         .lookup_en(1'b0),
         .lookup_addr('0),
-        .rdata(node_rdata[level]),
+        .rdata(node_rdata[level][level_width(level)-1:0]),
         .port(node_port[level])
     );
   end
@@ -124,6 +127,7 @@ module fhd_rupd_bench
       .WIDTH(RESULT_W),
       .PORT_ADDR_W(RESULT_ADDR_W),
       .OFFSET(OFS_RESULT),
+      .LATENCY(LAT_RESULT),
       .SEED(20)
   ) u_result (
       .clk(clk),
@@ -282,7 +286,7 @@ module fhd_rupd_bench
       4: return g_level[4].u_bank.u_ram.mem[addr];
       5: return g_level[5].u_bank.u_ram.mem[addr];
       6: return g_level[6].u_bank.u_ram.mem[addr];
-      7: return g_level[7].u_bank.u_ram.mem[addr];
+      7: return g_level[7].u_bank.u_ram.mem[addr][NODE_W-1:0];
       8: return g_level[8].u_bank.u_ram.mem[addr];
       9: return g_level[9].u_bank.u_ram.mem[addr];
       default: return g_level[10].u_bank.u_ram.mem[addr];
@@ -290,11 +294,7 @@ module fhd_rupd_bench
   endfunction
 
   function automatic int unsigned ones(input logic [63:0] bits);
-    int unsigned count = 0;
-    for (int unsigned index = 0; index < 64; index++) begin
-      count += bits[index];
-    end
-    return count;
+    return $countones(bits);
   endfunction
 
   // Independent trie walk over the stored tables
