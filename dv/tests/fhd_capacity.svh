@@ -383,10 +383,11 @@ class fhd_test_capacity extends fhd_test_base;
   endtask
 
   // Per-pool table: declared words, peak use, free and stranded words
-  task report_pools(string label, bit show_peak);
+  task report_pools(string label);
     longint free_words[CapacityPools];
     longint in_use[CapacityPools];
     longint used_bits = 0;
+    longint sized_bits = 0;
     int routes = stored[0] + stored[1];
 
     // Let deferred frees be released
@@ -411,15 +412,25 @@ class fhd_test_capacity extends fhd_test_base;
     $display("needed: live arrays at their size classes. high water and listed: testbench shadow");
     $display("of the words taken from the never-used region and of the class free lists, whose");
     $display("words are stranded because free blocks never merge.");
-    $display("pool  declared  reserve  peak use  in use    free   needed  high water   listed");
+    $display("sized: peak use plus reserve plus the largest block of one update (level 0 fixed).");
+    $display(
+        "pool  declared  reserve  peak use  in use    free   needed  high water   listed     sized");
     for (int p = 0; p < CapacityPools; p++) begin
       longint peak = reset_free[p] - lowest_free[p];
+      longint sized = (p == 0) ? CapacityRootRows : peak + capacity_reserve(
+          p
+      ) + capacity_working(
+          p
+      );
       in_use[p] = reset_free[p] - free_words[p];
       used_bits += in_use[p] * capacity_row_bits(p);
-      $display("%4d  %8d  %7d  %8s  %6d  %6d  %7d  %10d  %7d", p, pool_words[p], capacity_reserve(p
-               ), show_peak ? $sformatf("%0d", peak) : "-", in_use[p], free_words[p],
-               usage.needed[p], usage.high_water[p], usage.listed_words(p));
+      sized_bits += sized * capacity_row_bits(p);
+      $display("%4d  %8d  %7d  %8d  %6d  %6d  %7d  %10d  %7d  %8d", p, pool_words[p],
+               capacity_reserve(p), peak, in_use[p], free_words[p], usage.needed[p],
+               usage.high_water[p], usage.listed_words(p), sized);
     end
+    $display("Sized pools: %0d bits, %0.2f bits per route at 90 percent of rated (limit %0d bits)",
+             sized_bits, real'(sized_bits) / real'(CapacityBudgetRoutes), CapacityBudgetBits);
     if (routes > 0)
       $display(
           "Node and result bits in use per stored route: %0d bits / %0d routes = %0.2f bits",
@@ -654,8 +665,7 @@ class fhd_test_capacity extends fhd_test_base;
     // Bulk load and its figures
     load(random_load ? "random-order load" : "prefix-order load", order);
     report_pools($sformatf(
-                 "%0d percent load in %s order", load_percent, random_load ? "random" : "prefix"),
-                 1'b1);
+                 "%0d percent load in %s order", load_percent, random_load ? "random" : "prefix"));
     spot_check("after the load");
 
     // Churn at the same load with spare routes from the same rule
@@ -669,8 +679,7 @@ class fhd_test_capacity extends fhd_test_base;
       churn_routes(churn_pairs);
       report_pools(
           $sformatf(
-          "after %0d delete and insert pairs at %0d percent load", churn_pairs, load_percent),
-          1'b1);
+          "after %0d delete and insert pairs at %0d percent load", churn_pairs, load_percent));
       report_update_time();
       spot_check("after churn");
     end
