@@ -28,6 +28,7 @@ module fhd_alloc
   logic   [       POOL_W-1:0]                   op_pool;
   logic   [      CLASS_W-1:0]                   op_class;
   logic                                         op_reserve;
+  logic                                         op_check;
   logic   [      CLASS_W-1:0]                   take_class;
   logic                                         granted;
   logic                                         from_reserve;
@@ -43,18 +44,17 @@ module fhd_alloc
   logic   [        POOLS-1:0][ POOL_FREE_W-1:0] free_words;
   logic   [        POOLS-1:0][     LIMIT_W-1:0] bump_limit;
   logic   [        POOLS-1:0][SIZE_CLASSES-1:0] head_valid;
-  logic   [ BLOCK_ADDR_W-1:0]                   head_addr      [       POOLS] [SIZE_CLASSES];
+  logic   [ BLOCK_ADDR_W-1:0]                   head_addr     [       POOLS] [SIZE_CLASSES];
   logic   [        POOLS-1:0][SIZE_CLASSES-1:0] reserve_valid;
-  logic   [ BLOCK_ADDR_W-1:0]                   reserve_addr   [       POOLS] [SIZE_CLASSES];
+  logic   [ BLOCK_ADDR_W-1:0]                   reserve_addr  [       POOLS] [SIZE_CLASSES];
 
   logic                                         head_we;
   logic   [      CLASS_W-1:0]                   head_we_class;
   link_t                                        head_we_link;
   logic                                         reserve_take;
-  logic                                         reserve_refill;
 
   logic   [ SIZE_CLASSES-1:0]                   pool_valid;
-  logic   [ BLOCK_ADDR_W-1:0]                   pool_heads     [SIZE_CLASSES];
+  logic   [ BLOCK_ADDR_W-1:0]                   pool_heads    [SIZE_CLASSES];
   logic   [ SIZE_CLASSES-1:0]                   larger_mask;
   logic   [      CLASS_W-1:0]                   larger_class;
   logic   [BLOCK_WORDS_W-1:0]                   op_size;
@@ -73,6 +73,10 @@ module fhd_alloc
   logic   [BLOCK_WORDS_W-1:0]                   refill_size;
   logic                                         defer_due;
   logic                                         defer_full;
+  logic                                         refill_full;
+  logic                                         refill_fire;
+  block_t                                       refill_block;
+  logic   [      CLASS_W-1:0]                   refill_class;
   logic                                         pool_pending;
   logic                                         class_pending;
 
@@ -123,10 +127,10 @@ module fhd_alloc
             ));
           end else if (reserve_take && selected && op_class == CLASS_W'(unsigned'(size_class))) begin
             reserve_valid[pool][size_class] <= 1'b0;
-          end else if (reserve_refill && release_block.pool == POOL_W'(unsigned'(pool))
-                       && defer_head.refill_class == CLASS_W'(unsigned'(size_class))) begin
+          end else if (refill_fire && refill_block.pool == POOL_W'(unsigned'(pool))
+                       && refill_class == CLASS_W'(unsigned'(size_class))) begin
             reserve_valid[pool][size_class] <= 1'b1;
-            reserve_addr[pool][size_class]  <= release_block.base;
+            reserve_addr[pool][size_class]  <= refill_block.base;
           end
         end
       end else begin : g_no_reserve
@@ -188,17 +192,17 @@ module fhd_alloc
     link.mem_wdata = '{valid: pool_valid[push_class], next: pool_heads[push_class]};
   end
 
-  // Accept deferred blocks whenever idle and no release is due
-  assign defer_push = (state == S_IDLE) && !defer_due && link.req
-      && (link.op == BLOCK_DEFER) && !defer_full;
+  // Accept deferred blocks in any state, so that they are queued right after their publishing
+  // write. A block that refills the reserve also needs a place among the pending refills.
+  assign defer_push = link.req && (link.op == BLOCK_DEFER) && !defer_full
+      && !(link.refill && refill_full);
   assign defer_pop = (state == S_IDLE) && defer_due;
 
   assign release_block = defer_head.block;
   assign release_size = class_size(release_block.size_class);
   assign refill_size = class_size(defer_head.refill_class);
-  assign reserve_refill = defer_pop && defer_head.refill;
-  assign reserve_take = (state == S_DECIDE) && !exact_hit && !class_pending && !bump_fits
-      && !(|larger_mask) && reserve_hit;
+  assign reserve_take = (state == S_DECIDE) && !op_check && !exact_hit && !class_pending
+      && !bump_fits && !(|larger_mask) && reserve_hit;
 
   assign link.ack = (state == S_RESPOND) || defer_push;
   assign link.granted = granted;
@@ -214,12 +218,17 @@ module fhd_alloc
   fhd_alloc_defer u_defer (
       .clk(clk),
       .rst_n(rst_n),
+      .publish(link.publish),
       .push(defer_push),
       .push_entry(defer_entry),
       .pop(defer_pop),
       .head(defer_head),
       .due(defer_due),
       .full(defer_full),
+      .refill_full(refill_full),
+      .refill_fire(refill_fire),
+      .refill_block(refill_block),
+      .refill_class(refill_class),
       .query_pool(op_pool),
       .query_class(op_class),
       .pool_pending(pool_pending),
@@ -232,6 +241,7 @@ module fhd_alloc
       op_pool <= '0;
       op_class <= '0;
       op_reserve <= 1'b0;
+      op_check <= 1'b0;
       take_class <= '0;
       granted <= 1'b0;
       from_reserve <= 1'b0;
@@ -247,7 +257,7 @@ module fhd_alloc
       case (state)
         S_IDLE: begin
           if (defer_due) begin
-            // Refill a reserve class from its delete's old block, and free the rest
+            // The head of a refill block is already in the reserve, so free only the tail
             op_pool <= release_block.pool;
             if (defer_head.refill) begin
               free_words[release_block.pool] <= free_words[release_block.pool]
@@ -272,10 +282,11 @@ module fhd_alloc
             from_reserve <= 1'b0;
             tail_words <= '0;
             state <= S_PUSH;
-          end else if (link.req && link.op == BLOCK_TAKE) begin
+          end else if (link.req && (link.op == BLOCK_TAKE || link.op == BLOCK_CHECK)) begin
             op_pool <= link.pool;
             op_class <= link.size_class;
             op_reserve <= link.use_reserve;
+            op_check <= (link.op == BLOCK_CHECK);
             state <= S_DECIDE;
           end
         end
@@ -286,7 +297,19 @@ module fhd_alloc
         S_DECIDE: begin
           tail_words   <= '0;
           from_reserve <= 1'b0;
-          if (exact_hit) begin
+          if (op_check) begin
+            // Answer as the take would, after the same waits, and change nothing
+            if (exact_hit || class_pending || bump_fits || (|larger_mask) || reserve_hit) begin
+              granted <= 1'b1;
+              grant_base <= '0;
+              state <= S_RESPOND;
+            end else if (pool_pending) begin
+              state <= S_IDLE;
+            end else begin
+              granted <= 1'b0;
+              state   <= S_RESPOND;
+            end
+          end else if (exact_hit) begin
             take_class <= op_class;
             state <= S_POP_READ;
           end else if (class_pending) begin

@@ -6,12 +6,17 @@ module fhd_alloc_defer
 (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic                 publish,
     input  logic                 push,
     input  defer_t               push_entry,
     input  logic                 pop,
     output defer_t               head,
     output logic                 due,
     output logic                 full,
+    output logic                 refill_full,
+    output logic                 refill_fire,
+    output block_t               refill_block,
+    output logic   [CLASS_W-1:0] refill_class,
     input  logic   [ POOL_W-1:0] query_pool,
     input  logic   [CLASS_W-1:0] query_class,
     output logic                 pool_pending,
@@ -23,13 +28,26 @@ module fhd_alloc_defer
     logic [STAMP_W-1:0] release_stamp;
   } slot_t;
 
-  slot_t                     slots       [DEFER_DEPTH];
-  logic  [DEFER_INDEX_W-1:0] read_index;
-  logic  [DEFER_INDEX_W-1:0] write_index;
-  logic  [  DEFER_INDEX_W:0] count;
-  logic  [      STAMP_W-1:0] now;
-  logic  [      STAMP_W-1:0] head_wait;
-  logic                      empty;
+  typedef struct packed {
+    block_t             block;
+    logic [CLASS_W-1:0] refill_class;
+    logic [STAMP_W-1:0] release_stamp;
+  } refill_t;
+
+  slot_t                        slots         [ DEFER_DEPTH];
+  logic    [ DEFER_INDEX_W-1:0] read_index;
+  logic    [ DEFER_INDEX_W-1:0] write_index;
+  logic    [   DEFER_INDEX_W:0] count;
+  logic    [       STAMP_W-1:0] now;
+  logic    [       STAMP_W-1:0] release_stamp;
+  logic    [       STAMP_W-1:0] head_wait;
+  logic                         empty;
+  refill_t                      refills       [REFILL_DEPTH];
+  logic    [REFILL_INDEX_W-1:0] refill_read;
+  logic    [REFILL_INDEX_W-1:0] refill_write;
+  logic    [  REFILL_INDEX_W:0] refill_count;
+  logic    [       STAMP_W-1:0] refill_wait;
+  logic                         refill_push;
 
   // Count cycles for release stamps
   always_ff @(posedge clk) begin
@@ -40,10 +58,19 @@ module fhd_alloc_defer
     end
   end
 
+  // Every block unlinked by a command is released FREE_DELAY cycles after its publishing write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_stamp <= '0;
+    end else if (publish) begin
+      release_stamp <= now + STAMP_W'(FREE_DELAY);
+    end
+  end
+
   // Store entries in arrival order
   always_ff @(posedge clk) begin
     if (push) begin
-      slots[write_index] <= '{entry: push_entry, release_stamp: now + STAMP_W'(FREE_DELAY)};
+      slots[write_index] <= '{entry: push_entry, release_stamp: release_stamp};
     end
   end
 
@@ -72,8 +99,45 @@ module fhd_alloc_defer
   assign head_wait = now - slots[read_index].release_stamp;
   assign due = !empty && !head_wait[STAMP_W-1];
 
+  // Keep reserve refills apart, so that the reserve class is whole again at the release stamp
+  // even while the queue ahead of the block is still being returned to the free lists
+  assign refill_push = push && push_entry.refill;
+
+  always_ff @(posedge clk) begin
+    if (refill_push) begin
+      refills[refill_write] <= '{
+          block: push_entry.block,
+          refill_class: push_entry.refill_class,
+          release_stamp: release_stamp
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_read  <= '0;
+      refill_write <= '0;
+      refill_count <= '0;
+    end else begin
+      if (refill_push) begin
+        refill_write <= refill_write + 1'b1;
+      end
+      if (refill_fire) begin
+        refill_read <= refill_read + 1'b1;
+      end
+      refill_count <= refill_count + (REFILL_INDEX_W + 1)'(refill_push)
+          - (REFILL_INDEX_W + 1)'(refill_fire);
+    end
+  end
+
+  assign refill_wait  = now - refills[refill_read].release_stamp;
+  assign refill_fire  = (refill_count != '0) && !refill_wait[STAMP_W-1];
+  assign refill_full  = (refill_count == (REFILL_INDEX_W + 1)'(REFILL_DEPTH));
+  assign refill_block = refills[refill_read].block;
+  assign refill_class = refills[refill_read].refill_class;
+
   // Look for waiting blocks of the pool and class in hand. Blocks that will refill a reserve
-  // never reach a free list, so they do not count for the class.
+  // never reach a free list whole, so they do not count for the class.
   always_comb begin
     pool_pending  = 1'b0;
     class_pending = 1'b0;

@@ -18,6 +18,9 @@ interface fhd_alloc_if;
   logic                         from_reserve;
   logic      [BLOCK_ADDR_W-1:0] grant_base;
 
+  // Publishing write of the command in hand, which starts the release delay of its blocks
+  logic                         publish;
+
   // Free-list link words, carried over the update engine's bank ports
   logic                         mem_req;
   logic                         mem_we;
@@ -29,19 +32,19 @@ interface fhd_alloc_if;
   link_t                        mem_rdata;
 
   modport rupd(
-      output req, op, pool, size_class, base, use_reserve, refill, refill_class,
+      output req, op, pool, size_class, base, use_reserve, refill, refill_class, publish,
       input ack, granted, from_reserve, grant_base,
       input mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
       output mem_ack, mem_rvalid, mem_rdata
   );
   modport alloc(
-      input req, op, pool, size_class, base, use_reserve, refill, refill_class,
+      input req, op, pool, size_class, base, use_reserve, refill, refill_class, publish,
       output ack, granted, from_reserve, grant_base,
       output mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
       input mem_ack, mem_rvalid, mem_rdata
   );
   modport monitor(
-      input req, op, pool, size_class, base, use_reserve, refill, refill_class,
+      input req, op, pool, size_class, base, use_reserve, refill, refill_class, publish,
       input ack, granted, from_reserve, grant_base,
       input mem_req, mem_we, mem_pool, mem_addr, mem_wdata, mem_ack, mem_rvalid, mem_rdata
   );

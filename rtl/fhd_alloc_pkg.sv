@@ -10,6 +10,11 @@ package fhd_alloc_pkg;
   localparam int unsigned DEFER_INDEX_W = 5;
   localparam int unsigned STAMP_W = 10;
 
+  // Reserve refills waiting for their release stamp. Publishing writes are PUBLISH_FENCE apart
+  // and a refill waits FREE_DELAY after its own, so at most two wait at once.
+  localparam int unsigned REFILL_DEPTH = 2;
+  localparam int unsigned REFILL_INDEX_W = 1;
+
   localparam int unsigned POOL_ROWS_DEFAULT[POOLS] = '{
       LEVEL_ROWS[0],
       LEVEL_ROWS[1],

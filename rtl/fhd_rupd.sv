@@ -18,8 +18,8 @@ module fhd_rupd
     S_IDLE,
     S_WALK,
     S_DECIDE,
+    S_CHECK,
     S_ALLOC,
-    S_ROLLBACK,
     S_FRESH,
     S_COPY,
     S_PUBLISH,
@@ -46,6 +46,7 @@ module fhd_rupd
   logic    [ BLOCK_ADDR_W-1:0]                   walk_addr;
   logic    [      LEVEL_W-1:0]                   prefix_level;
   logic                                          long_prefix;
+  logic                                          slash48;
   logic    [  INT_INDEX_W-1:0]                   int_index;
   logic                                          root_found;
   logic    [      LEVEL_W-1:0]                   level;
@@ -67,9 +68,9 @@ module fhd_rupd
   logic    [      COUNT_W-1:0]                   results_total;
   logic    [      COUNT_W-1:0]                   result_rank;
   logic                                          node_empties;
-  node_t                                         node_set;
-  node_t                                         node_cleared;
-  node_t                                         survivor_cleared;
+  node7_t                                        node_set;
+  node7_t                                        node_cleared;
+  node7_t                                        survivor_cleared;
   logic    [        POOLS-1:0]                   empty_unlink_mask;
   logic    [        POOLS-1:0][BLOCK_ADDR_W-1:0] empty_unlink_base;
   logic    [        POOLS-1:0][     CLASS_W-1:0] empty_unlink_class;
@@ -78,6 +79,7 @@ module fhd_rupd
   logic                                          branch;
   logic    [      LEVEL_W-1:0]                   first_level;
   logic    [        POOLS-1:0]                   need_mask;
+  logic    [        POOLS-1:0]                   checked_mask;
   logic    [        POOLS-1:0]                   taken_mask;
   logic    [        POOLS-1:0][BLOCK_ADDR_W-1:0] block_base;
   logic                                          reserve_used;
@@ -111,8 +113,8 @@ module fhd_rupd
   logic                                          publish_result;
   logic    [      LEVEL_W-1:0]                   publish_level;
   logic    [  NODE_ADDR_W-1:0]                   publish_addr;
-  node_t                                         publish_node;
-  node_t                                         publish_word;
+  node7_t                                        publish_node;
+  node7_t                                        publish_word;
   logic                                          write_valid;
   logic    [       BANK_W-1:0]                   write_bank;
   logic    [ BLOCK_ADDR_W-1:0]                   write_addr;
@@ -139,7 +141,6 @@ module fhd_rupd
 
   logic    [        POOLS-1:0]                   alloc_pending;
   logic    [       POOL_W-1:0]                   alloc_pool;
-  logic    [       POOL_W-1:0]                   rollback_pool;
 
   // Capture a command
   assign cmd.ready = (state == S_IDLE);
@@ -185,6 +186,7 @@ module fhd_rupd
       .acc_rdata(acc_rdata),
       .prefix_level(prefix_level),
       .long_prefix(long_prefix),
+      .slash48(slash48),
       .int_index(int_index),
       .root_found(root_found),
       .level(level),
@@ -214,22 +216,26 @@ module fhd_rupd
 
   // Build fresh path nodes
   for (genvar node_level = 0; node_level < LEVELS; node_level++) begin : g_fresh
-    node_t word;
+    localparam logic [LEVEL_W-1:0] NODE_LEVEL = LEVEL_W'(unsigned'(node_level));
+
+    node7_t word;
 
     always_comb begin
       word = '0;
-      if (LEVEL_W'(unsigned'(node_level)) < prefix_level) begin
-        word.ext_bitmap = EXT_BITMAP_W'(1'b1) << chunk_of(key, LEVEL_W'(unsigned'(node_level)));
+      if (NODE_LEVEL < prefix_level) begin
+        word.node.ext_bitmap = EXT_BITMAP_W'(1'b1) << chunk_of(key, NODE_LEVEL);
         if (unsigned'(node_level) + 1 < LEVELS) begin
-          word.child_base = CHILD_BASE_W'(block_base[node_level+1]);
+          word.node.child_base = CHILD_BASE_W'(block_base[node_level+1]);
         end
-      end else if (LEVEL_W'(unsigned'(node_level)) == prefix_level) begin
+      end else if (NODE_LEVEL == prefix_level) begin
         if (long_prefix) begin
-          word.ext_bitmap = EXT_BITMAP_W'(1'b1) << chunk_of(key, LEVEL_W'(unsigned'(node_level)));
+          word.node.ext_bitmap = EXT_BITMAP_W'(1'b1) << chunk_of(key, NODE_LEVEL);
+        end else if (slash48) begin
+          word.slash48_bitmap = SLASH48_BITMAP_W'(1'b1) << chunk_of(key, NODE_LEVEL);
         end else begin
-          word.int_bitmap = INT_BITMAP_W'(1'b1) << int_index;
+          word.node.int_bitmap = INT_BITMAP_W'(1'b1) << int_index;
         end
-        word.result_base = block_base[POOL_RESULT];
+        word.node.result_base = block_base[POOL_RESULT];
       end
     end
 
@@ -238,18 +244,14 @@ module fhd_rupd
 
   assign fresh_word[POOL_RESULT] = WORD_W'(next_hop);
 
-  // Pick the next pool to allocate from, the next block to return and the next to unlink
+  // Pick the next pool to check or allocate from, and the next block to unlink
   always_comb begin
-    alloc_pending = need_mask & ~taken_mask;
+    alloc_pending = need_mask & ~((state == S_CHECK) ? checked_mask : taken_mask);
     alloc_pool = '0;
-    rollback_pool = '0;
     unlink_pool = '0;
     for (int unsigned pool = POOLS; pool > 0; pool--) begin
       if (alloc_pending[pool-1]) begin
         alloc_pool = POOL_W'(pool - 1);
-      end
-      if (taken_mask[pool-1]) begin
-        rollback_pool = POOL_W'(pool - 1);
       end
       if (unlink_mask[pool-1]) begin
         unlink_pool = POOL_W'(pool - 1);
@@ -267,14 +269,12 @@ module fhd_rupd
     alloc.use_reserve = copy_remove;
     alloc.refill = 1'b0;
     alloc.refill_class = copy_class;
-    if (state == S_ALLOC) begin
+    alloc.publish = cmd.publish;
+    if (state == S_CHECK) begin
       alloc.req = |alloc_pending;
-    end else if (state == S_ROLLBACK) begin
-      alloc.req = |taken_mask;
-      alloc.op = BLOCK_FREE;
-      alloc.pool = rollback_pool;
-      alloc.size_class = (rollback_pool == copy_pool) ? copy_class : '0;
-      alloc.base = block_base[rollback_pool];
+      alloc.op  = BLOCK_CHECK;
+    end else if (state == S_ALLOC) begin
+      alloc.req = |alloc_pending;
     end else if (state == S_UNLINK) begin
       alloc.req = |unlink_mask;
       alloc.op = BLOCK_DEFER;
@@ -315,10 +315,10 @@ module fhd_rupd
   always_comb begin
     publish_word = publish_node;
     if (publish_child) begin
-      publish_word.child_base = CHILD_BASE_W'(copy_dst);
+      publish_word.node.child_base = CHILD_BASE_W'(copy_dst);
     end
     if (publish_result) begin
-      publish_word.result_base = copy_dst;
+      publish_word.node.result_base = copy_dst;
     end
   end
 
@@ -401,6 +401,7 @@ module fhd_rupd
       write_valid <= 1'b0;
       write_bank <= '0;
       need_mask <= '0;
+      checked_mask <= '0;
       taken_mask <= '0;
       unlink_mask <= '0;
       fresh_pending <= '0;
@@ -431,6 +432,7 @@ module fhd_rupd
         S_IDLE: begin
           if (cmd.valid) begin
             need_mask <= '0;
+            checked_mask <= '0;
             taken_mask <= '0;
             unlink_mask <= '0;
             reserve_used <= 1'b0;
@@ -455,8 +457,9 @@ module fhd_rupd
           end
         end
 
+        // Inserts check every pool before they take anything
         S_DECIDE: begin
-          state <= S_ALLOC;
+          state <= (opcode == OP_ROUTE_INSERT) ? S_CHECK : S_ALLOC;
           publish_level <= level;
           publish_addr <= node_addr;
           if (!root_found) begin
@@ -576,29 +579,30 @@ module fhd_rupd
           end
         end
 
-        // Take every block before anything is written
-        S_ALLOC: begin
+        // Refuse an insert that some pool cannot serve, before any pool changes
+        S_CHECK: begin
           if (alloc.req && alloc.ack) begin
             if (alloc.granted) begin
-              taken_mask[alloc_pool] <= 1'b1;
-              block_base[alloc_pool] <= alloc.grant_base;
-              reserve_used <= reserve_used || alloc.from_reserve;
+              checked_mask[alloc_pool] <= 1'b1;
             end else begin
-              state <= S_ROLLBACK;
+              status <= ST_NO_SPACE;
+              state  <= S_DONE;
             end
           end else if (alloc_pending == '0) begin
-            fresh_pending <= branch ? need_mask & ~(POOLS'(1'b1) << first_level) : '0;
-            state <= S_FRESH;
+            state <= S_ALLOC;
           end
         end
 
-        // Return blocks that were never reachable
-        S_ROLLBACK: begin
+        // Take every block before anything is written. Checked pools and deletes, which may draw
+        // on the reserve, are always granted.
+        S_ALLOC: begin
           if (alloc.req && alloc.ack) begin
-            taken_mask[rollback_pool] <= 1'b0;
-          end else if (taken_mask == '0) begin
-            status <= ST_NO_SPACE;
-            state  <= S_DONE;
+            taken_mask[alloc_pool] <= 1'b1;
+            block_base[alloc_pool] <= alloc.grant_base;
+            reserve_used <= reserve_used || alloc.from_reserve;
+          end else if (alloc_pending == '0) begin
+            fresh_pending <= branch ? need_mask & ~(POOLS'(1'b1) << first_level) : '0;
+            state <= S_FRESH;
           end
         end
 

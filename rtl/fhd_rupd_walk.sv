@@ -21,6 +21,7 @@ module fhd_rupd_walk
     input  logic    [       WORD_W-1:0]                   acc_rdata,
     output logic    [      LEVEL_W-1:0]                   prefix_level,
     output logic                                          long_prefix,
+    output logic                                          slash48,
     output logic    [  INT_INDEX_W-1:0]                   int_index,
     output logic                                          root_found,
     output logic    [      LEVEL_W-1:0]                   level,
@@ -40,9 +41,9 @@ module fhd_rupd_walk
     output logic    [      COUNT_W-1:0]                   results_total,
     output logic    [      COUNT_W-1:0]                   result_rank,
     output logic                                          node_empties,
-    output node_t                                         node_set,
-    output node_t                                         node_cleared,
-    output node_t                                         survivor_cleared,
+    output node7_t                                        node_set,
+    output node7_t                                        node_cleared,
+    output node7_t                                        survivor_cleared,
     output logic    [        POOLS-1:0]                   empty_unlink_mask,
     output logic    [        POOLS-1:0][BLOCK_ADDR_W-1:0] empty_unlink_base,
     output logic    [        POOLS-1:0][     CLASS_W-1:0] empty_unlink_class
@@ -59,26 +60,33 @@ module fhd_rupd_walk
     W_NODE_STEP
   } state_e;
 
+  localparam int unsigned SLASH48_LENGTH = STRIDE * (SLASH48_LEVEL + 1);
+
   state_e                                     state;
   logic   [    LEVEL_W-1:0]                   prep_level;
+  logic                                       prep_slash48;
   logic   [            2:0]                   prep_relative;
   logic   [EXT_INDEX_W-1:0]                   prep_chunk;
   logic   [EXT_INDEX_W-1:0]                   level_chunk;
   root_t                                      root_word;
   logic                                       last_level;
-  node_t                                      node;
-  node_t                                      survivor_node;
+  node7_t                                     node;
+  node7_t                                     survivor_node;
   logic   [ ROOT_PTR_W-1:0]                   root_ptr;
   logic   [    COUNT_W-1:0]                   int_total;
   logic   [    COUNT_W-1:0]                   int_below;
+  logic   [    COUNT_W-1:0]                   slash48_total;
+  logic   [    COUNT_W-1:0]                   slash48_below;
   logic                                       int_present;
   logic                                       ext_present;
+  logic                                       slash48_present;
   logic   [     LEVELS-1:0][CHILD_BASE_W-1:0] path_child_base;
 
-  // Locate the prefix inside its node
+  // Locate the prefix inside its node. An IPv6 /48 lives in the /48 bitmap of its level-7 node.
   always_comb begin
-    prep_level = level_of(length);
-    prep_relative = 3'(length - LENGTH_W'(STRIDE) * LENGTH_W'(prep_level));
+    prep_slash48 = (family == FAMILY_V6) && (length == LENGTH_W'(SLASH48_LENGTH));
+    prep_level = prep_slash48 ? LEVEL_W'(SLASH48_LEVEL) : level_of(length);
+    prep_relative = 3'(length - LENGTH_W'(STRIDE) * LENGTH_W'(level_of(length)));
     prep_chunk = chunk_of(key, prep_level);
     level_chunk = chunk_of(key, level);
     root_word = ROOT_W'(acc_rdata);
@@ -88,13 +96,15 @@ module fhd_rupd_walk
     if (!rst_n) begin
       prefix_level <= '0;
       long_prefix <= 1'b0;
+      slash48 <= 1'b0;
       last_level <= 1'b0;
       int_index <= '0;
     end else if (state == W_PREP) begin
       prefix_level <= prep_level;
       long_prefix  <= (length == LENGTH_W'(MAX_V6_LENGTH));
+      slash48      <= prep_slash48;
       last_level   <= (prep_level == LEVEL_W'(LEVELS - 1));
-      if (length == LENGTH_W'(MAX_V6_LENGTH)) begin
+      if (length == LENGTH_W'(MAX_V6_LENGTH) || prep_slash48) begin
         int_index <= '0;
       end else begin
         int_index <= INT_INDEX_W'((7'd1 << prep_relative) - 7'd1)
@@ -103,26 +113,32 @@ module fhd_rupd_walk
     end
   end
 
-  assign child_base = node.child_base;
-  assign result_base = node.result_base;
-  assign survivor_child_base = survivor_node.child_base;
+  assign child_base = node.node.child_base;
+  assign result_base = node.node.result_base;
+  assign survivor_child_base = survivor_node.node.child_base;
 
   // Count bitmap bits around the key's position
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       int_present <= 1'b0;
       ext_present <= 1'b0;
+      slash48_present <= 1'b0;
     end else if (state == W_NODE_COUNT) begin
-      int_total <= popcount({1'b0, node.int_bitmap});
+      int_total <= popcount({1'b0, node.node.int_bitmap});
       int_below <= popcount(
-          {1'b0, node.int_bitmap & ((INT_BITMAP_W'(1'b1) << int_index) - INT_BITMAP_W'(1'b1))}
+          {1'b0, node.node.int_bitmap & ((INT_BITMAP_W'(1'b1) << int_index) - INT_BITMAP_W'(1'b1))}
       );
-      ext_total <= popcount(node.ext_bitmap);
+      ext_total <= popcount(node.node.ext_bitmap);
       ext_below <= popcount(
-          node.ext_bitmap & ((EXT_BITMAP_W'(1'b1) << level_chunk) - EXT_BITMAP_W'(1'b1))
+          node.node.ext_bitmap & ((EXT_BITMAP_W'(1'b1) << level_chunk) - EXT_BITMAP_W'(1'b1))
       );
-      int_present <= node.int_bitmap[int_index];
-      ext_present <= node.ext_bitmap[level_chunk];
+      slash48_total <= popcount(node.slash48_bitmap);
+      slash48_below <= popcount(
+          node.slash48_bitmap & ((SLASH48_BITMAP_W'(1'b1) << level_chunk) - SLASH48_BITMAP_W'(1'b1))
+      );
+      int_present <= node.node.int_bitmap[int_index];
+      ext_present <= node.node.ext_bitmap[level_chunk];
+      slash48_present <= node.slash48_bitmap[level_chunk];
     end
   end
 
@@ -188,9 +204,12 @@ module fhd_rupd_walk
           end
         end
 
+        // Only level-7 rows carry the /48 bitmap
         W_NODE_WAIT: begin
           if (acc_rvalid) begin
-            node  <= acc_rdata[NODE_W-1:0];
+            node.node <= acc_rdata[NODE_W-1:0];
+            node.slash48_bitmap <= (level == LEVEL_W'(SLASH48_LEVEL))
+                ? acc_rdata[NODE7_W-1-:SLASH48_BITMAP_W] : '0;
             state <= W_NODE_COUNT;
           end
         end
@@ -202,7 +221,7 @@ module fhd_rupd_walk
         // Descend, and keep the deepest node that survives losing this child
         W_NODE_STEP: begin
           if (level != prefix_level && ext_present) begin
-            if (int_total != '0 || ext_total != COUNT_W'(1'b1)) begin
+            if (int_total != '0 || ext_total != COUNT_W'(1'b1) || slash48_total != '0) begin
               survivor_valid <= 1'b1;
               survivor_level <= level;
               survivor_addr  <= node_addr;
@@ -210,9 +229,9 @@ module fhd_rupd_walk
               survivor_total <= ext_total;
               survivor_rank  <= ext_below;
             end
-            path_child_base[level] <= node.child_base;
+            path_child_base[level] <= node.node.child_base;
             level <= level + 1'b1;
-            node_addr <= node.child_base + NODE_ADDR_W'(ext_below);
+            node_addr <= node.node.child_base + NODE_ADDR_W'(ext_below);
             state <= W_NODE_READ;
           end else begin
             done  <= 1'b1;
@@ -225,24 +244,35 @@ module fhd_rupd_walk
     end
   end
 
-  // Size up the prefix in the node where the walk stopped
+  // Size up the prefix in the node where the walk stopped. Results are stored internal first,
+  // then /48 at level 7 and /66 at level 10, each in bitmap order.
   always_comb begin
     reached = (level == prefix_level);
-    present = long_prefix ? ext_present : int_present;
-    results_total = int_total + (last_level ? ext_total : '0);
-    result_rank = long_prefix ? int_total + ext_below : int_below;
-    node_empties = (int_total + ext_total) == COUNT_W'(1'b1);
+    present = int_present;
+    result_rank = int_below;
+    if (long_prefix) begin
+      present = ext_present;
+      result_rank = int_total + ext_below;
+    end else if (slash48) begin
+      present = slash48_present;
+      result_rank = int_total + slash48_below;
+    end
+    results_total = int_total + slash48_total + (last_level ? ext_total : '0);
+    node_empties = (int_total + ext_total + slash48_total) == COUNT_W'(1'b1);
     node_set = node;
     node_cleared = node;
     if (!reached || long_prefix) begin
-      node_set.ext_bitmap[level_chunk] = 1'b1;
-      node_cleared.ext_bitmap[level_chunk] = 1'b0;
+      node_set.node.ext_bitmap[level_chunk] = 1'b1;
+      node_cleared.node.ext_bitmap[level_chunk] = 1'b0;
+    end else if (slash48) begin
+      node_set.slash48_bitmap[level_chunk] = 1'b1;
+      node_cleared.slash48_bitmap[level_chunk] = 1'b0;
     end else begin
-      node_set.int_bitmap[int_index] = 1'b1;
-      node_cleared.int_bitmap[int_index] = 1'b0;
+      node_set.node.int_bitmap[int_index] = 1'b1;
+      node_cleared.node.int_bitmap[int_index] = 1'b0;
     end
     survivor_cleared = survivor_node;
-    survivor_cleared.ext_bitmap[chunk_of(key, survivor_level)] = 1'b0;
+    survivor_cleared.node.ext_bitmap[chunk_of(key, survivor_level)] = 1'b0;
   end
 
   // Blocks unlinked when the node empties: its result, the one-child arrays above it, and the
@@ -251,7 +281,7 @@ module fhd_rupd_walk
     empty_unlink_mask = POOLS'(1'b1) << POOL_RESULT;
     empty_unlink_base = '0;
     empty_unlink_class = '0;
-    empty_unlink_base[POOL_RESULT] = node.result_base;
+    empty_unlink_base[POOL_RESULT] = node.node.result_base;
     for (int unsigned pool = 0; pool < LEVELS; pool++) begin
       if (pool == 0) begin
         if (!survivor_valid) begin
@@ -261,7 +291,7 @@ module fhd_rupd_walk
       end else if (LEVEL_W'(pool) <= prefix_level) begin
         if (survivor_valid && LEVEL_W'(pool) == survivor_level + 1'b1) begin
           empty_unlink_mask[pool]  = 1'b1;
-          empty_unlink_base[pool]  = BLOCK_ADDR_W'(survivor_node.child_base);
+          empty_unlink_base[pool]  = BLOCK_ADDR_W'(survivor_node.node.child_base);
           empty_unlink_class[pool] = class_of(survivor_total);
         end else if (!survivor_valid || LEVEL_W'(pool) > survivor_level + 1'b1) begin
           empty_unlink_mask[pool] = 1'b1;

@@ -32,9 +32,12 @@ module fhd_rupd_chk
     input logic                                           alloc_from_reserve
 );
 
-  logic    busy;
-  logic    published;
-  opcode_e opcode;
+  localparam int unsigned GAP_W = 8;
+
+  logic                busy;
+  logic                published;
+  opcode_e             opcode;
+  logic    [GAP_W-1:0] publish_gap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,6 +58,22 @@ module fhd_rupd_chk
       end
     end
   end
+
+  // Count cycles since the last publishing write, saturating at the fence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      publish_gap <= GAP_W'(PUBLISH_FENCE);
+    end else if (publish) begin
+      publish_gap <= GAP_W'(1);
+    end else if (publish_gap < GAP_W'(PUBLISH_FENCE)) begin
+      publish_gap <= publish_gap + 1'b1;
+    end
+  end
+
+  // Publishing writes of successive commands are PUBLISH_FENCE cycles apart or more
+  a_publish_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !publish || publish_gap >= GAP_W'(PUBLISH_FENCE));
 
   // Command handshake and outcome
   a_ready_when_idle :
@@ -84,10 +103,14 @@ module fhd_rupd_chk
       alloc_req && alloc_ack && alloc_op == BLOCK_TAKE && alloc_granted && alloc_from_reserve
       |-> opcode == OP_ROUTE_DELETE);
 
-  a_delete_granted :
+  // Inserts check every pool first and deletes may draw on the reserve, so every take is granted
+  a_take_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && alloc_req && alloc_ack && alloc_op == BLOCK_TAKE && opcode == OP_ROUTE_DELETE
-      |-> alloc_granted);
+      !(alloc_req && alloc_ack && alloc_op == BLOCK_TAKE) || alloc_granted);
+
+  a_check_on_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(alloc_req && alloc_op == BLOCK_CHECK) || opcode == OP_ROUTE_INSERT);
 
   // One publishing write per successful command, none otherwise
   a_publish_in_fence :

@@ -38,8 +38,11 @@ ALLOC := \
 	$(COMMON) \
 	$(CURDIR)/fhd_alloc_tb.sv
 
+# The benches spend most of their build in the C++ compiler, so the code that runs once is
+# compiled without optimization
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 	--x-assign unique --x-initial unique \
+	-MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	-Wno-fatal -Wno-lint -Wno-style
 
 RUN_FLAGS := +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -48,7 +51,7 @@ RUN_FLAGS := +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Run both benches, then add up their closing lines
 run: build
-	@echo "rupd unit: inserts, replaces and deletes into full pools, then small pools, seed $(SEED)"
+	@echo "rupd unit: route commands into full, small and tight pools, seed $(SEED)"
 	-@cd $(BUILD) && ./rupd/Vfhd_rupd_tb $(RUN_FLAGS) +commands=$(COMMANDS) 2>&1 | tee rupd.log
 	@echo "alloc unit: random block operations, seed $(SEED)"
 	-@cd $(BUILD) && ./alloc/Vfhd_alloc_tb $(RUN_FLAGS) +operations=$(OPERATIONS) 2>&1 | tee alloc.log

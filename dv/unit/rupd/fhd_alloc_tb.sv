@@ -94,6 +94,13 @@ module fhd_alloc_tb
   int unsigned reserve_grants = 0;
   int unsigned refills = 0;
   int unsigned waits = 0;
+  int unsigned checks = 0;
+  int unsigned check_refusals = 0;
+  int unsigned deletes = 0;
+  int unsigned max_errors = 20;
+  longint unsigned cycles = 0;
+  longint unsigned max_cycles = 20_000_000;
+  longint unsigned last_publish = 0;
 
   function automatic int unsigned model_reserve_words(input int unsigned pool);
     int unsigned words = 0;
@@ -141,10 +148,41 @@ module fhd_alloc_tb
       passed++;
     end else begin
       failed++;
-      if (failed <= 20) begin
-        $display("FAIL %s", what);
+      $display("FAIL %s", what);
+      if (failed >= max_errors) begin
+        $display("stopping at the error limit of %0d", max_errors);
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
       end
     end
+  endfunction
+
+  // Stop a run that hangs
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > max_cycles) begin
+      $display("FAIL watchdog: no finish after %0d cycles", max_cycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // Whether a take would be granted once the blocks it waits for are released
+  function automatic bit model_check(input int unsigned pool, input int unsigned size_class);
+    if (lists[pool][size_class].size() != 0 || model_waits(pool, size_class, 1'b0)) begin
+      return 1'b1;
+    end
+    if (bump[pool] + CLASS_SIZE[size_class] <= TB_POOL_ROWS[pool] - reserve_words(pool)) begin
+      return 1'b1;
+    end
+    for (int unsigned larger = size_class + 1; larger < SIZE_CLASSES; larger++) begin
+      if (lists[pool][larger].size() != 0) begin
+        return 1'b1;
+      end
+    end
+    check(!model_waits(pool, size_class, 1'b1), $sformatf(
+          "check pool %0d class %0d refused while blocks of its pool wait", pool, size_class));
+    return 1'b0;
   endfunction
 
   function automatic bit model_take(input int unsigned pool, input int unsigned size_class,
@@ -195,8 +233,18 @@ module fhd_alloc_tb
     return words;
   endfunction
 
-  // Apply releases in the order the allocator makes them
+  // Apply refills and releases in the order the allocator makes them. A refill puts the head of
+  // its block back in the reserve at the release stamp, and the queue frees the tail later.
   always @(posedge clk) begin
+    if (rst_n && u_alloc.refill_fire) begin
+      block_t block;
+      block = u_alloc.refill_block;
+      check(!reserve_whole[block.pool][u_alloc.refill_class], "refill of a whole reserve class");
+      reserve_whole[block.pool][u_alloc.refill_class]  = 1'b1;
+      reserve_base[block.pool][u_alloc.refill_class]   = block.base;
+      refill_waiting[block.pool][u_alloc.refill_class] = 1'b0;
+      refills++;
+    end
     if (rst_n && u_alloc.defer_pop) begin
       defer_t entry;
       block_t block;
@@ -204,12 +252,8 @@ module fhd_alloc_tb
       block = entry.block;
       check(entry == u_alloc.defer_head, "release order");
       if (entry.refill) begin
-        reserve_whole[block.pool][entry.refill_class]  = 1'b1;
-        reserve_base[block.pool][entry.refill_class]   = block.base;
-        refill_waiting[block.pool][entry.refill_class] = 1'b0;
         model_split(block.pool, block.base + CLASS_SIZE[entry.refill_class],
                     CLASS_SIZE[block.size_class] - CLASS_SIZE[entry.refill_class]);
-        refills++;
       end else begin
         lists[block.pool][block.size_class].push_back(block.base);
       end
@@ -256,8 +300,8 @@ module fhd_alloc_tb
     request(op, entry, 1'b0, granted, from_reserve, grant_base);
   endtask
 
-  task automatic take(input int unsigned pool, input int unsigned size_class,
-                      input bit use_reserve);
+  task automatic take(input int unsigned pool, input int unsigned size_class, input bit use_reserve,
+                      output bit took_reserve);
     block_t block;
     logic granted;
     logic from_reserve;
@@ -284,6 +328,7 @@ module fhd_alloc_tb
         expected_base,
         expected_reserve
         ));
+    took_reserve = granted && from_reserve;
     if (granted && from_reserve) begin
       reserve_grants++;
     end
@@ -303,6 +348,73 @@ module fhd_alloc_tb
     end
   endtask
 
+  // Ask whether a take would be granted, and expect every pool unchanged
+  task automatic check_take(input int unsigned pool, input int unsigned size_class);
+    block_t block;
+    logic granted;
+    logic from_reserve;
+    logic [BLOCK_ADDR_W-1:0] grant_base;
+    int unsigned free_before;
+    bit expected;
+    free_before = stat.pool_free[pool];
+    block = '{pool: POOL_W'(pool), base: '0, size_class: CLASS_W'(size_class)};
+    request(BLOCK_CHECK, '{block: block, refill: 1'b0, refill_class: '0}, 1'b0, granted,
+            from_reserve, grant_base);
+    expected = model_check(pool, size_class);
+    check(granted == expected && !from_reserve, $sformatf(
+          "check pool %0d class %0d: granted %0d, model %0d", pool, size_class, granted, expected));
+    settle();
+    check(stat.pool_free[pool] == POOL_FREE_W'(model_free_words(pool)), $sformatf(
+          "check pool %0d changed its free words from %0d to %0d",
+          pool,
+          free_before,
+          stat.pool_free[pool]
+          ));
+    checks++;
+    if (!granted) begin
+      check_refusals++;
+    end
+  endtask
+
+  // Wait until no release is in progress, so the free counts can be compared with the model
+  task automatic settle();
+    while (!u_alloc.u_alloc_chk.idle || u_alloc.defer_due) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+  endtask
+
+  // Publishing write of a command, kept PUBLISH_FENCE cycles after the one before
+  task automatic publish();
+    while (cycles < last_publish + PUBLISH_FENCE) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    link.publish = 1'b1;
+    @(negedge clk);
+    link.publish = 1'b0;
+    last_publish = cycles;
+  endtask
+
+  // Delete-like sequence: shrink a live block by one class, drawing on the reserve when nothing
+  // else fits, publish, then defer the old block, marked to refill the class it drew
+  task automatic shrink(input int unsigned index);
+    block_t block;
+    defer_t entry;
+    bit took_reserve;
+    block = live[index];
+    live.delete(index);
+    take(block.pool, block.size_class - 1, 1'b1, took_reserve);
+    publish();
+    entry = '{block: block, refill: took_reserve, refill_class: block.size_class - 1'b1};
+    if (took_reserve) begin
+      refill_waiting[block.pool][block.size_class-1] = 1'b1;
+    end
+    deferred.push_back(entry);
+    give_back(BLOCK_DEFER, entry);
+    deletes++;
+  endtask
+
   initial begin
     int unsigned operations;
     link.req = 1'b0;
@@ -313,6 +425,9 @@ module fhd_alloc_tb
     link.use_reserve = 1'b0;
     link.refill = 1'b0;
     link.refill_class = '0;
+    link.publish = 1'b0;
+    void'($value$plusargs("max_errors=%d", max_errors));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       bump[pool] = 0;
       for (int unsigned size_class = 0; size_class < SIZE_CLASSES; size_class++) begin
@@ -331,45 +446,45 @@ module fhd_alloc_tb
     for (int unsigned count = 1; count <= operations; count++) begin
       int unsigned pick;
       pick = $urandom_range(99, 0);
-      if (pick < 50 || live.size() == 0) begin
+      if (pick < 45 || live.size() == 0) begin
         int unsigned pool;
         int unsigned size_class;
+        bit took_reserve;
         pool = $urandom_range(POOLS - 1, 0);
         size_class = $urandom_range(pool_classes(pool) - 1, 0);
         if ($urandom_range(1, 0) == 0) begin
           size_class = $urandom_range((pool_classes(pool) > 8) ? 7 : pool_classes(pool) - 1, 0);
         end
-        take(pool, size_class, $urandom_range(9, 0) < 3);
+        if (pick < 8) begin
+          check_take(pool, size_class);
+        end else begin
+          take(pool, size_class, 1'b0, took_reserve);
+        end
       end else begin
         int unsigned index;
         block_t block;
         defer_t entry;
         index = $urandom_range(live.size() - 1, 0);
         block = live[index];
-        live.delete(index);
-        entry = '{block: block, refill: 1'b0, refill_class: '0};
-        if (pick < 70) begin
+        if (pick >= 75 && block.pool != 0 && block.size_class != 0) begin
+          shrink(index);
+        end else if (pick < 65) begin
+          live.delete(index);
+          entry = '{block: block, refill: 1'b0, refill_class: '0};
           give_back(BLOCK_FREE, entry);
           lists[block.pool][block.size_class].push_back(block.base);
           for (int unsigned word = 0; word < CLASS_SIZE[block.size_class]; word++) begin
             owned[block.pool][block.base+word] = 1'b0;
           end
         end else begin
-          // Tag the block to refill an empty reserve class it can hold
-          for (int unsigned size_class = 0; size_class <= block.size_class; size_class++) begin
-            if (size_class < reserve_classes(
-                    block.pool
-                ) && !entry.refill && !reserve_whole[block.pool][size_class] &&
-                    !refill_waiting[block.pool][size_class]) begin
-              entry.refill = 1'b1;
-              entry.refill_class = CLASS_W'(size_class);
-              refill_waiting[block.pool][size_class] = 1'b1;
-            end
-          end
+          live.delete(index);
+          entry = '{block: block, refill: 1'b0, refill_class: '0};
+          publish();
           deferred.push_back(entry);
           give_back(BLOCK_DEFER, entry);
         end
       end
+      settle();
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         check(stat.pool_free[pool] == POOL_FREE_W'(model_free_words(pool)), $sformatf(
               "pool %0d: %0d free words, model %0d",
@@ -382,9 +497,9 @@ module fhd_alloc_tb
       end
       if (count % 2000 == 0) begin
         $display(
-            "random %0d: %0d granted, %0d refused, %0d from reserve, %0d refills, %0d waits, %0d split pieces, %0d released, %0d passed, %0d failed",
-            count, grants, refusals, reserve_grants, refills, waits, splits, released, passed,
-            failed);
+            "random %0d: %0d granted, %0d refused, %0d checked, %0d check refusals, %0d shrinks, %0d from reserve, %0d refills, %0d waits, %0d split pieces, %0d released, %0d passed, %0d failed",
+            count, grants, refusals, checks, check_refusals, deletes, reserve_grants, refills,
+            waits, splits, released, passed, failed);
       end
     end
 

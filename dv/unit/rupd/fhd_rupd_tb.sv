@@ -4,7 +4,7 @@ module fhd_rupd_bench
   import fhd_pkg::*;
   import fhd_alloc_pkg::*;
 #(
-    parameter bit SMALL_POOLS = 1'b0
+    parameter int unsigned MODE = 0
 ) (
     input  logic        start,
     output logic        finished,
@@ -27,7 +27,30 @@ module fhd_rupd_bench
       360,
       1000
   };
-  localparam int unsigned TB_POOL_ROWS[POOLS] = SMALL_POOLS ? SMALL_ROWS : POOL_ROWS_DEFAULT;
+  // Tight pools: no level-8 space beyond the reserve, and a result pool that one level-7 array
+  // grown to 126 results fills exactly
+  localparam int unsigned TIGHT_RESULT_WORDS = 1281;
+  localparam int unsigned TIGHT_ROWS[POOLS] = '{
+      LEVEL_ROWS[0],
+      LEVEL_ROWS[1],
+      LEVEL_ROWS[2],
+      LEVEL_ROWS[3],
+      LEVEL_ROWS[4],
+      LEVEL_ROWS[5],
+      LEVEL_ROWS[6],
+      LEVEL_ROWS[7],
+      reserve_words(8),
+      LEVEL_ROWS[9],
+      LEVEL_ROWS[10],
+      reserve_words(POOL_RESULT) + TIGHT_RESULT_WORDS
+  };
+  localparam int unsigned MODE_FULL = 0;
+  localparam int unsigned MODE_SMALL = 1;
+  localparam int unsigned MODE_TIGHT = 2;
+  localparam int unsigned TB_POOL_ROWS[POOLS] = (MODE == MODE_SMALL) ? SMALL_ROWS
+      : (MODE == MODE_TIGHT) ? TIGHT_ROWS : POOL_ROWS_DEFAULT;
+  localparam int unsigned UPDATE_LIMIT = 2000;
+  localparam int unsigned HANG_CYCLES = 10000;
 
   typedef struct {
     logic [VRF_W-1:0]        vrf;
@@ -63,7 +86,9 @@ module fhd_rupd_bench
   logic [NODE7_W-1:0] node_rdata[LEVELS];
   logic [RESULT_W-1:0] result_rdata;
 
-  always #1 clk = !clk;
+  // Clock a bench only while it runs, because the allocator checker clears its word maps in
+  // every reset cycle
+  always #1 clk = (start && !finished) ? !clk : clk;
 
   // Slot phase and fence as fhd_ctl drives them, without lookups
   always_ff @(posedge clk) begin
@@ -204,29 +229,57 @@ module fhd_rupd_bench
     end
   end
 
+  int unsigned max_errors = 20;
+  longint unsigned max_cycles = 50_000_000;
+  longint unsigned bench_cycles = 0;
+
+  // Stop at the error limit, reporting the run as failed
   function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      if (failed <= 20) begin
-        $display("FAIL %s", what);
+      $display("FAIL %s", what);
+      if (failed >= max_errors) begin
+        $display("stopping at the error limit of %0d", max_errors);
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
       end
     end
   endfunction
 
+  // Stop a run that hangs
+  always @(posedge clk) begin
+    bench_cycles++;
+    if (bench_cycles > max_cycles) begin
+      $display("FAIL watchdog: bench %0d still running after %0d cycles", MODE, max_cycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  function automatic void hang(input string what);
+    $display("FAIL %s: engine hung for %0d cycles", what, HANG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  endfunction
+
+  // Keep the prefix bits of an address, with IPv4 in the low 32 bits
+  function automatic logic [ADDR_W-1:0] prefix_mask(input family_e family,
+                                                    input logic [PREFIX_LEN_W-1:0] length);
+    int unsigned width;
+    logic [ADDR_W-1:0] family_mask;
+    width = (family == FAMILY_V6) ? ADDR_W : V4_ADDR_W;
+    family_mask = (family == FAMILY_V6) ? '1 : ADDR_W'({V4_ADDR_W{1'b1}});
+    if (length == 0) begin
+      return '0;
+    end
+    return ({ADDR_W{1'b1}} << (width - length)) & family_mask;
+  endfunction
+
   function automatic logic [ADDR_W-1:0] mask_addr(
       input family_e family, input logic [PREFIX_LEN_W-1:0] length, input logic [ADDR_W-1:0] addr);
-    int unsigned width;
-    logic [ADDR_W-1:0] result;
-    width  = (family == FAMILY_V6) ? ADDR_W : V4_ADDR_W;
-    result = '0;
-    for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
-      if (bit_index >= width - length) begin
-        result[bit_index] = addr[bit_index];
-      end
-    end
-    return result;
+    return addr & prefix_mask(family, length);
   endfunction
 
   // Delete reserve of a pool: one block of every class its arrays can take
@@ -296,6 +349,50 @@ module fhd_rupd_bench
   function automatic int unsigned ones(input logic [63:0] bits);
     return $countones(bits);
   endfunction
+  function automatic node7_t read_node7(input int unsigned addr);
+    return g_level[SLASH48_LEVEL].u_bank.u_ram.mem[addr];
+  endfunction
+
+  // Walk an IPv6 address down to its level-7 node, if the trie reaches it
+  function automatic bit find_level7(input logic [VRF_W-1:0] vrf, input logic [ADDR_W-1:0] addr,
+                                     output node7_t found);
+    root_t root;
+    logic [65:0] trie_key;
+    int unsigned ptr;
+    node_t node;
+    int unsigned chunk;
+    found = '0;
+    root  = u_root.u_ram.mem[{FAMILY_V6, vrf}];
+    if (!root.valid) begin
+      return 1'b0;
+    end
+    trie_key = addr[127:62];
+    ptr = root.ptr;
+    for (int unsigned level = 0; level < SLASH48_LEVEL; level++) begin
+      node  = read_node(level, ptr);
+      chunk = trie_key[65-6*level-:6];
+      if (!node.ext_bitmap[chunk]) begin
+        return 1'b0;
+      end
+      ptr = node.child_base + ones(node.ext_bitmap & ((64'd1 << chunk) - 1));
+    end
+    found = read_node7(ptr);
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned slash48_count(input logic [VRF_W-1:0] vrf,
+                                                input logic [ADDR_W-1:0] addr);
+    node7_t node;
+    if (!find_level7(vrf, addr, node)) begin
+      return 0;
+    end
+    return ones(node.slash48_bitmap);
+  endfunction
+
+  function automatic bit level7_reached(input logic [VRF_W-1:0] vrf, input logic [ADDR_W-1:0] addr);
+    node7_t node;
+    return find_level7(vrf, addr, node);
+  endfunction
 
   // Independent trie walk over the stored tables
   function automatic bit trie_lookup(input logic [VRF_W-1:0] vrf, input family_e family,
@@ -335,6 +432,16 @@ module fhd_rupd_bench
           break;
         end
       end
+      // A /48 outranks the level-7 internal prefixes, and its result follows them
+      if (level == SLASH48_LEVEL) begin
+        node7_t node7;
+        node7 = read_node7(ptr);
+        if (node7.slash48_bitmap[chunk]) begin
+          found = 1'b1;
+          best = node.result_base + ones(64'(node.int_bitmap)) +
+              ones(node7.slash48_bitmap & ((64'd1 << chunk) - 1));
+        end
+      end
       if (level == LEVELS - 1 || !node.ext_bitmap[chunk]) begin
         break;
       end
@@ -367,14 +474,9 @@ module fhd_rupd_bench
   endfunction
 
   function automatic logic [ADDR_W-1:0] last_addr(input route_t route);
-    int unsigned width;
-    logic [ADDR_W-1:0] result;
-    width  = (route.family == FAMILY_V6) ? ADDR_W : V4_ADDR_W;
-    result = route.addr;
-    for (int unsigned bit_index = 0; bit_index < width - route.length; bit_index++) begin
-      result[bit_index] = 1'b1;
-    end
-    return result;
+    logic [ADDR_W-1:0] family_mask;
+    family_mask = (route.family == FAMILY_V6) ? '1 : ADDR_W'({V4_ADDR_W{1'b1}});
+    return route.addr | (~prefix_mask(route.family, route.length) & family_mask);
   endfunction
 
   // Look up the first and last address of every route and random addresses near them
@@ -408,11 +510,17 @@ module fhd_rupd_bench
 
   // Hand a command to the engine
   task automatic send(input cmd_t command);
+    int unsigned wait_cycles;
     @(negedge clk);
     route_cmd.valid = 1'b1;
-    route_cmd.cmd   = command;
+    route_cmd.cmd = command;
+    wait_cycles = 0;
     do begin
       @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > HANG_CYCLES) begin
+        hang("command not accepted");
+      end
     end while (!route_cmd.ready);
     @(negedge clk);
     route_cmd.valid = 1'b0;
@@ -426,9 +534,12 @@ module fhd_rupd_bench
     publishes_before = publishes;
     send(command);
     cycles = 1;
-    while (!route_cmd.done && cycles < 4000) begin
+    while (!route_cmd.done) begin
       @(negedge clk);
       cycles++;
+      if (cycles > HANG_CYCLES) begin
+        hang("command not completed");
+      end
     end
     complete = route_cmd.done;
     status   = route_cmd.status;
@@ -449,6 +560,7 @@ module fhd_rupd_bench
         complete && status == expected, $sformatf(
         "%s: status %s, expected %s after %0d cycles", what, status.name(), expected.name(), cycles
         ));
+    check(cycles <= UPDATE_LIMIT, $sformatf("%s: %0d cycles", what, cycles));
     check(published == ((expected == ST_OK) ? 1 : 0), $sformatf(
           "%s: %0d publishing writes", what, published));
     if (opcode != OP_ROUTE_REPLACE && expected == ST_OK) begin
@@ -590,6 +702,12 @@ module fhd_rupd_bench
         results += children;
         children = 0;
       end
+      if (level == SLASH48_LEVEL) begin
+        results += ones(read_node7(addr).slash48_bitmap);
+      end
+      if (level == SLASH48_LEVEL + 1) begin
+        check(!node.int_bitmap[0], $sformatf("level-8 node %0d holds a /48", addr));
+      end
       if (results != 0) begin
         live[POOL_RESULT] += class_size(class_of(BLOCK_WORDS_W'(results)));
       end
@@ -651,6 +769,8 @@ module fhd_rupd_bench
         route.length = PREFIX_LEN_W'($urandom_range(MAX_V6_LENGTH, 0));
       end else if (pick < 30) begin
         route.length = PREFIX_LEN_W'($urandom_range(MAX_V6_LENGTH, 57));
+      end else if (pick < 50) begin
+        route.length = PREFIX_LEN_W'(48);
       end else begin
         route.length = PREFIX_LEN_W'($urandom_range(48, 32));
       end
@@ -691,6 +811,7 @@ module fhd_rupd_bench
     $display("%s: %0d routes, %0d passed, %0d failed, mean update %0d cycles, slowest %0d",
              phase_name, routes.size(), passed, failed,
              (timed_commands != 0) ? busy_cycles / timed_commands : 0, slowest);
+    $fflush();
   endtask
 
   // Directed boundary cases
@@ -740,6 +861,209 @@ module fhd_rupd_bench
     end
     check_all(2);
     report_progress("directed full nodes");
+  endtask
+
+  // Level-7 /48 bitmap: a lone /48, a /48 above longer routes, a full level-7 array
+  task automatic slash48_tests();
+    logic [ADDR_W-1:0] addr;
+    route_t route;
+    $display("slash48: a lone /48 in an empty VRF");
+    addr = 128'h2001_0db8_4840_0000 << 64;
+    insert(make_route(10'd40, FAMILY_V6, 48, addr), 1'b0);
+    check_all(8);
+    check(slash48_count(10'd40, addr) == 1, "lone /48 held in its level-7 node");
+    insert(make_route(10'd40, FAMILY_V6, 48, addr | (128'h1 << 80)), 1'b0);
+    insert(make_route(10'd40, FAMILY_V6, 47, addr), 1'b0);
+    insert(make_route(10'd40, FAMILY_V6, 42, addr), 1'b0);
+    check_all(8);
+    report_progress("slash48 lone");
+
+    $display("slash48: a /48 whose level-8 child holds /49 to /53");
+    addr = 128'h2001_0db8_4840_0100 << 64;
+    for (int unsigned length = 49; length <= 53; length++) begin
+      insert(make_route(10'd41, FAMILY_V6, length, addr), 1'b0);
+    end
+    insert(make_route(10'd41, FAMILY_V6, 56, addr), 1'b0);
+    insert(make_route(10'd41, FAMILY_V6, 48, addr), 1'b0);
+    check_all(8);
+    delete_route(make_route(10'd41, FAMILY_V6, 49, addr));
+    delete_route(make_route(10'd41, FAMILY_V6, 53, addr));
+    check_all(8);
+    delete_route(make_route(10'd41, FAMILY_V6, 48, addr));
+    check_all(8);
+    insert(make_route(10'd41, FAMILY_V6, 48, addr), 1'b0);
+    for (int unsigned length = 50; length <= 52; length++) begin
+      delete_route(make_route(10'd41, FAMILY_V6, length, addr));
+    end
+    delete_route(make_route(10'd41, FAMILY_V6, 56, addr));
+    check_all(8);
+    check(slash48_count(10'd41, addr) == 1, "/48 kept after its level-8 child went");
+    delete_route(make_route(10'd41, FAMILY_V6, 48, addr));
+    check(!u_root.u_ram.mem[{FAMILY_V6, 10'd41}][ROOT_W-1], "VRF 41 root cleared");
+    report_progress("slash48 with children");
+
+    $display("slash48: a level-7 node removed only when all three bitmaps clear");
+    addr = 128'h2001_0db8_4840_0200 << 64;
+    insert(make_route(10'd42, FAMILY_V6, 32, addr), 1'b0);
+    insert(make_route(10'd42, FAMILY_V6, 48, addr), 1'b0);
+    insert(make_route(10'd42, FAMILY_V6, 44, addr), 1'b0);
+    insert(make_route(10'd42, FAMILY_V6, 60, addr), 1'b0);
+    delete_route(make_route(10'd42, FAMILY_V6, 44, addr));
+    delete_route(make_route(10'd42, FAMILY_V6, 60, addr));
+    check_all(8);
+    check(slash48_count(10'd42, addr) == 1, "level-7 node kept for its /48");
+    delete_route(make_route(10'd42, FAMILY_V6, 48, addr));
+    check(!level7_reached(10'd42, addr), "empty level-7 node unlinked");
+    check_all(8);
+    delete_route(make_route(10'd42, FAMILY_V6, 32, addr));
+    report_progress("slash48 removal");
+
+    $display("slash48: a level-7 node grown to 127 results and emptied");
+    addr = 128'h2001_0db8_4840_0300 << 64;
+    for (int unsigned value = 0; value < 64; value++) begin
+      insert(make_route(10'd43, FAMILY_V6, 48, addr | (128'(value) << 80)), 1'b0);
+    end
+    for (int unsigned length = 42; length < 48; length++) begin
+      for (int unsigned value = 0; value < (1 << (length - 42)); value++) begin
+        insert(make_route(10'd43, FAMILY_V6, length, addr | (128'(value) << (128 - length))), 1'b0);
+      end
+    end
+    insert(make_route(10'd43, FAMILY_V6, 64, addr | (128'h3f << 80)), 1'b0);
+    check_all(2);
+    check(slash48_count(10'd43, addr) == 64, "64 /48 routes in one level-7 node");
+    report_progress("slash48 full node");
+    delete_all(10'd43, FAMILY_V6, 16);
+    check(!u_root.u_ram.mem[{FAMILY_V6, 10'd43}][ROOT_W-1], "VRF 43 root cleared");
+    report_progress("slash48 emptied");
+  endtask
+
+  // One-entry result arrays, each in its own level-4 node
+  function automatic route_t filler_route(input int unsigned index);
+    return make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a01_0000 + (32'(index) << 13)});
+  endfunction
+
+  // Insert fillers until the result pool has the given number of free words
+  task automatic fill_results(input int unsigned free_target, input int unsigned first);
+    int unsigned fillers;
+    repeat (200) @(posedge clk);
+    fillers = stat.pool_free[POOL_RESULT] - free_target;
+    $display("tight: %0d one-entry fillers down to %0d free result words", fillers, free_target);
+    for (int unsigned index = 0; index < fillers; index++) begin
+      insert(filler_route(first + index), 1'b0);
+    end
+    repeat (200) @(posedge clk);
+    check(stat.pool_free[POOL_RESULT] == POOL_FREE_W'(free_target), $sformatf(
+          "tight: %0d free result words after the fillers", stat.pool_free[POOL_RESULT]));
+  endtask
+
+  // Insert that the pools may refuse, and that must leave every pool as it was if they do
+  task automatic insert_or_refuse(input route_t route, input string what, output status_e status);
+    logic complete;
+    int unsigned cycles;
+    int unsigned published;
+    int unsigned free_before[POOLS];
+    logic [BLOCK_ADDR_W-1:0] bump_before[POOLS];
+    logic [SIZE_CLASSES-1:0] heads_before[POOLS];
+    route_t stored;
+    repeat (200) @(posedge clk);
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      free_before[pool]  = stat.pool_free[pool];
+      bump_before[pool]  = u_alloc.bump[pool];
+      heads_before[pool] = u_alloc.head_valid[pool];
+    end
+    execute(route_command(OP_ROUTE_INSERT, route), complete, status, cycles, published);
+    check(complete && status inside {ST_OK, ST_NO_SPACE}, $sformatf(
+          "%s: status %s", what, status.name()));
+    check(cycles <= UPDATE_LIMIT, $sformatf("%s: %0d cycles", what, cycles));
+    if (status == ST_OK) begin
+      stored = route;
+      stored.addr = mask_addr(route.family, route.length, route.addr);
+      routes.push_back(stored);
+    end else begin
+      repeat (200) @(posedge clk);
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        check(
+            stat.pool_free[pool] == free_before[pool] && u_alloc.bump[pool] == bump_before[pool]
+              && u_alloc.head_valid[pool] == heads_before[pool],
+            $sformatf(
+            "%s: pool %0d changed by the refusal, %0d free words, %0d before",
+            what,
+            pool,
+            stat.pool_free[pool],
+            free_before[pool]
+            ));
+      end
+    end
+    $display("%s: %s after %0d cycles", what, status.name(), cycles);
+  endtask
+
+  // Start again from empty pools and an empty root table
+  task automatic restart();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    routes.delete();
+    sweep_roots();
+  endtask
+
+  // A delete that drew the reserve leaves it whole for the next delete, even when an insert
+  // wants the space in between
+  task automatic reserve_refill_test();
+    route_t  shrunk;
+    status_e status;
+    $display("tight: two 5-entry arrays and a 3-entry array in a full result pool");
+    for (int unsigned value = 0; value < 5; value++) begin
+      insert(make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a00_0000 | (32'(value) << 8)}), 1'b0);
+      insert(make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a00_2000 | (32'(value) << 8)}), 1'b0);
+      if (value < 3) begin
+        insert(make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a00_4000 | (32'(value) << 8)}), 1'b0);
+      end
+    end
+    fill_results(0, 0);
+    check_all(1);
+
+    $display("tight: delete 5 to 4, insert 3 to 4, delete 5 to 4");
+    shrunk = make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a00_0400});
+    delete_route(shrunk);
+    insert_or_refuse(make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a00_4300}), "insert 3 to 4",
+                     status);
+    delete_route(make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a00_2400}));
+    check_all(2);
+    repeat (200) @(posedge clk);
+    check(u_alloc.reserve_valid[POOL_RESULT] == '1, "result reserve whole after the deletes");
+    check_pools();
+    report_progress("tight reserve refill");
+  endtask
+
+  // A refused insert leaves the only free block whole, and a later insert can take it
+  task automatic insert_check_test();
+    logic [ADDR_W-1:0] addr;
+    status_e status;
+    $display("tight: a level-7 array grown to 126 results");
+    addr = 128'h2001_0db8_4840_0400 << 64;
+    for (int unsigned length = 42; length < 48; length++) begin
+      for (int unsigned value = 0; value < (1 << (length - 42)); value++) begin
+        insert(make_route(10'd61, FAMILY_V6, length, addr | (128'(value) << (128 - length))), 1'b0);
+      end
+    end
+    for (int unsigned value = 0; value < 63; value++) begin
+      insert(make_route(10'd61, FAMILY_V6, 48, addr | (128'(value) << 80)), 1'b0);
+    end
+    fill_results(CLASS_SIZE[SIZE_CLASSES-1], 0);
+    check(u_alloc.head_valid[POOL_RESULT] == SIZE_CLASSES'(1) << (SIZE_CLASSES - 1),
+          "tight: the only free result block is of class 127");
+
+    $display("tight: an insert refused at level 8, then the array grown to 127");
+    insert_or_refuse(make_route(10'd62, FAMILY_V6, 56, 128'h2001_0db8_5656_5600 << 64),
+                     "insert needing a level-8 node", status);
+    check(status == ST_NO_SPACE, "insert needing a level-8 node is refused");
+    insert(make_route(10'd61, FAMILY_V6, 48, addr | (128'd63 << 80)), 1'b0);
+    check(slash48_count(10'd61, addr) == 64, "level-7 array holds 64 /48 routes");
+    check_all(1);
+    repeat (200) @(posedge clk);
+    check_pools();
+    report_progress("tight insert check");
   endtask
 
   // Expect NOT_FOUND for a route that the model does not hold
@@ -930,10 +1254,17 @@ module fhd_rupd_bench
 
     commands = 3000;
     void'($value$plusargs("commands=%d", commands));
+    void'($value$plusargs("max_errors=%d", max_errors));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
 
-    if (!SMALL_POOLS) begin
+    if (MODE == MODE_TIGHT) begin
+      reserve_refill_test();
+      restart();
+      insert_check_test();
+    end else if (MODE == MODE_FULL) begin
       directed_tests();
       delete_tests();
+      slash48_tests();
       flap_test(2000);
       $display("random: %0d inserts, replaces and deletes over 4 VRFs", commands);
       for (int unsigned count = 1; count <= commands; count++) begin
@@ -991,8 +1322,10 @@ module fhd_rupd_bench
     $display(
         "allocator: %0d granted (%0d from free lists), %0d refused, %0d returned, %0d released, %0d split pieces",
         grants, pops, refusals, returns, releases, pushes - returns - releases);
-    $display("%s: %0d passed, %0d failed", string'(SMALL_POOLS ? "small pools" : "full pools"),
-             passed, failed);
+    $display(
+        "%s: %0d passed, %0d failed",
+        string'((MODE == MODE_SMALL) ? "small pools" : (MODE == MODE_TIGHT) ? "tight pools" : "full pools"),
+        passed, failed);
     finished = 1'b1;
   end
 
@@ -1000,47 +1333,43 @@ endmodule
 
 module fhd_rupd_tb;
 
-  logic        start_full = 1'b0;
-  logic        start_small = 1'b0;
-  logic        finished_full;
-  logic        finished_small;
-  int unsigned passed_full;
-  int unsigned passed_small;
-  int unsigned failed_full;
-  int unsigned failed_small;
-  int unsigned empty_benches;
+  localparam int unsigned BENCHES = 3;
+  localparam string BENCH_NAMES[BENCHES] = '{"full pools", "small pools", "tight pools"};
 
-  fhd_rupd_bench #(
-      .SMALL_POOLS(1'b0)
-  ) u_full (
-      .start(start_full),
-      .finished(finished_full),
-      .passed(passed_full),
-      .failed(failed_full)
-  );
+  logic        [BENCHES-1:0] start = '0;
+  logic        [BENCHES-1:0] finished;
+  int unsigned               passed       [BENCHES];
+  int unsigned               failed       [BENCHES];
+  int unsigned               passed_total;
+  int unsigned               failed_total;
 
-  fhd_rupd_bench #(
-      .SMALL_POOLS(1'b1)
-  ) u_small (
-      .start(start_small),
-      .finished(finished_small),
-      .passed(passed_small),
-      .failed(failed_small)
-  );
+  for (genvar bench = 0; bench < BENCHES; bench++) begin : g_bench
+    fhd_rupd_bench #(
+        .MODE(bench)
+    ) u_bench (
+        .start(start[bench]),
+        .finished(finished[bench]),
+        .passed(passed[bench]),
+        .failed(failed[bench])
+    );
+  end
 
-  // Run the full-pool bench, then the small-pool bench
+  // Run the benches one after another
   initial begin
-    start_full = 1'b1;
-    @(posedge finished_full);
-    start_small = 1'b1;
-    @(posedge finished_small);
-    empty_benches = 0;
-    if (passed_full == 0 || passed_small == 0) begin
-      $display("FAIL a bench ran no checks");
-      empty_benches = 1;
+    passed_total = 0;
+    failed_total = 0;
+    for (int unsigned bench = 0; bench < BENCHES; bench++) begin
+      $display("bench: %s", BENCH_NAMES[bench]);
+      start[bench] = 1'b1;
+      wait (finished[bench]);
+      passed_total += passed[bench];
+      failed_total += failed[bench];
+      if (passed[bench] == 0) begin
+        $display("FAIL bench %s ran no checks", BENCH_NAMES[bench]);
+        failed_total++;
+      end
     end
-    $display("%0d passed, %0d failed", passed_full + passed_small,
-             failed_full + failed_small + empty_benches);
+    $display("%0d passed, %0d failed", passed_total, failed_total);
     $finish;
   end
 
