@@ -34,7 +34,7 @@ module fhd_acl
 
   logic                                                    bank_valid;
   acl_candidate_t [    ACL_CANDIDATES-1:0]                 bank_candidates;
-  acl_candidate_t [     STASH_ENTRIES-1:0]                 stash_candidates;
+  acl_candidate_t [     STASH_WINNERS-1:0]                 stash_candidates;
   acl_candidate_t [RESOLVE_CANDIDATES-1:0]                 candidates;
 
   logic                                                    resolved_valid;
@@ -129,7 +129,6 @@ module fhd_acl
       .rst_n(rst_n),
       .slot(slot),
       .stash(stash),
-      .tuples(tuples),
       .probe_valid(probe_valid_q[0]),
       .key(probe_key_q[0]),
       .tuple_active(probe_active_q[0]),

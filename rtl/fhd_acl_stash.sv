@@ -8,25 +8,25 @@ module fhd_acl_stash
     input  logic                                rst_n,
            fhd_slot_if.unit                     slot,
            fhd_stash_if.acl                     stash,
-    input  tuple_cfg_t      [   ACL_TUPLES-1:0] tuples,
     input  logic                                probe_valid,
     input  acl_key_t                            key,
     input  logic            [   ACL_TUPLES-1:0] tuple_active,
     input  logic            [       RANGES-1:0] range_hit,
-    output acl_candidate_t  [STASH_ENTRIES-1:0] candidates
+    output acl_candidate_t  [STASH_WINNERS-1:0] candidates
 );
 
   localparam logic [PHASE_W-1:0] UPDATE_PHASE = update_phase(OFS_PROBE);
-  localparam int unsigned ALIGN_STAGES = LAT_ACL;
+  localparam int unsigned TUPLE_CODES = 1 << TUPLE_W;
 
-  logic                                                                   write;
-  logic           [STASH_ENTRIES-1:0]                                     entry_valid;
-  logic           [STASH_ENTRIES-1:0][      TUPLE_W-1:0]                  entry_tuple;
-  logic           [STASH_ENTRIES-1:0][     ACL_WAYS-1:0][ACL_INDEX_W-1:0] entry_bucket;
-  acl_key_t       [STASH_ENTRIES-1:0]                                     entry_mask;
-  acl_rule_t      [STASH_ENTRIES-1:0]                                     entry_rule;
-  acl_candidate_t [STASH_ENTRIES-1:0]                                     candidates_next;
-  acl_candidate_t [ ALIGN_STAGES-1:0][STASH_ENTRIES-1:0]                  candidates_q;
+  logic                                                              write;
+  logic           [STASH_ENTRIES-1:0]                                entry_valid;
+  logic           [STASH_ENTRIES-1:0][ TUPLE_W-1:0]                  entry_tuple;
+  logic           [STASH_ENTRIES-1:0][ACL_WAYS-1:0][ACL_INDEX_W-1:0] entry_bucket;
+  acl_key_t       [STASH_ENTRIES-1:0]                                entry_mask;
+  acl_rule_t      [STASH_ENTRIES-1:0]                                entry_rule;
+  logic           [  TUPLE_CODES-1:0]                                active_code;
+  acl_candidate_t [ STASH_LEAVES-1:0]                                leaves;
+  acl_candidate_t [ STASH_LEAVES-1:0]                                leaves_q;
 
   // Grant writes in the ACL banks' update cycle
   assign write = stash.wr_req && (slot.phase == UPDATE_PHASE) && !slot.sweep;
@@ -65,33 +65,67 @@ module fhd_acl_stash
   // lookup reads the banks. A table write granted in update cycle U reaches the tile in U + 1,
   // and the probe of cycle P reads the tile in P + 1, so the lookup sees the table writes granted
   // before P. Stash writes land at the end of their grant cycle, which is never P, so the entries
-  // held in P + 1 are also exactly those granted before P.
+  // held in P + 1 are also exactly those granted before P. Every entry field the later stages
+  // need is registered here, because the entries may change in P + 1.
+  assign active_code = TUPLE_CODES'(tuple_active);
+
   always_comb begin
+    leaves = '0;
     for (int unsigned index = 0; index < STASH_ENTRIES; index++) begin
-      candidates_next[index].hit = probe_valid && entry_valid[index]
-          && tuple_active[entry_tuple[index]]
+      leaves[index].hit = probe_valid && entry_valid[index] && active_code[entry_tuple[index]]
           && rule_matches(
         entry_rule[index].key,
         entry_rule[index].range0,
         entry_rule[index].range1,
         key,
-        tuples[entry_tuple[index]].mask,
+        entry_mask[index],
         range_hit
       );
-      candidates_next[index].prio = entry_rule[index].prio;
-      candidates_next[index].rule_id = entry_rule[index].rule_id;
-      candidates_next[index].action = entry_rule[index].action;
+      leaves[index].prio = entry_rule[index].prio;
+      leaves[index].rule_id = entry_rule[index].rule_id;
+      leaves[index].action = entry_rule[index].action;
     end
   end
 
-  // Hold the candidates until the bank rows have been compared
   always_ff @(posedge clk) begin
-    candidates_q[0] <= candidates_next;
-    for (int unsigned stage = 1; stage < ALIGN_STAGES; stage++) begin
-      candidates_q[stage] <= candidates_q[stage-1];
-    end
+    leaves_q <= leaves;
   end
 
-  assign candidates = candidates_q[ALIGN_STAGES-1];
+  // Reduce the entries to a few winners while the bank rows are read and compared
+  if (STASH_STAGES == 0) begin : g_no_reduce
+    assign candidates = leaves_q;
+  end else begin : g_reduce
+    for (genvar stage = 0; stage < STASH_STAGES; stage++) begin : g_stage
+      localparam int unsigned STAGE_LEVELS = stash_stage_levels(stage);
+      localparam int unsigned IN_W = STASH_LEAVES >> stash_levels_before(stage);
+      localparam int unsigned OUT_W = IN_W >> STAGE_LEVELS;
+
+      acl_candidate_t [ IN_W-1:0] stage_in;
+      acl_candidate_t [ IN_W-1:0] work;
+      acl_candidate_t [OUT_W-1:0] stage_q;
+
+      if (stage == 0) begin : g_first
+        assign stage_in = leaves_q;
+      end else begin : g_next
+        assign stage_in = g_stage[stage-1].stage_q;
+      end
+
+      // Pick pairwise in place, each level halving the list
+      always_comb begin
+        work = stage_in;
+        for (int unsigned level = 0; level < STAGE_LEVELS; level++) begin
+          for (int unsigned index = 0; index < (IN_W >> (level + 1)); index++) begin
+            work[index] = pick_candidate(work[2*index], work[2*index+1]);
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        stage_q <= work[OUT_W-1:0];
+      end
+    end
+
+    assign candidates = g_stage[STASH_STAGES-1].stage_q;
+  end
 
 endmodule
