@@ -7,6 +7,8 @@ package fhd_acl_tb_pkg;
   localparam int unsigned VERDICT_DELAY = OFS_MERGE - OFS_PROBE;
   localparam int unsigned RESET_CYCLES = 6;
   localparam int unsigned ACK_LIMIT = SLOT_PERIOD;
+  localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned CYCLE_LIMIT = 400_000;
 
   typedef enum {
     KERNEL_RESET,
@@ -216,16 +218,29 @@ package fhd_acl_tb_pkg;
       end else begin
         failed++;
         $display("FAIL cycle %0d: %s", cycle, what);
+        if (failed >= ERROR_LIMIT) stop($sformatf("%0d failures", failed));
       end
     endfunction
 
-    // Clock kernel: slot phase, reset, sweep, probe issue and verdict check
+    // End the run with its summary, failing
+    function void stop(string why);
+      $display("stopped at cycle %0d: %s", cycle, why);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "acl unit: %s", why);
+    endfunction
+
+    // Clock kernel: slot phase, reset, sweep, probe issue and verdict check. The cycle
+    // watchdog ends a run that hangs.
     task run_kernel();
       forever begin
         @(vif.cb);
         cycle++;
         monitor();
         drive_cycle();
+        if (cycle > CYCLE_LIMIT) begin
+          failed++;
+          stop($sformatf("cycle watchdog, no end after %0d cycles", CYCLE_LIMIT));
+        end
       end
     endtask
 

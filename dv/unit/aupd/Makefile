@@ -3,12 +3,13 @@
 SHELL := /bin/bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/aupd
+JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 FILL_SEEDS ?= 1
 
 VERILATOR ?= verilator
 VERILATOR_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -j 0
+	-Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/aupd/fhd_aupd_tb.f))
 

@@ -13,6 +13,10 @@ package fhd_aupd_test_pkg;
   localparam int unsigned ACL_TABLE_SLOTS = ACL_WAYS * ACL_ROWS * ACL_SLOTS;
   localparam int unsigned HOST_RATED = 32768;
   localparam int unsigned FILL_CHECK_PERIOD = 2048;
+  localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned STALL_LIMIT = 200_000;
+  localparam longint unsigned CYCLE_LIMIT = 1_500_000;
+  localparam longint unsigned FILL_CYCLE_LIMIT = 8_000_000;
 
   // Outcome of the reference path search over the current tables
   typedef struct {
@@ -580,8 +584,39 @@ package fhd_aupd_test_pkg;
       end else begin
         failed++;
         $display("FAIL at cycle %0d: %s", vif.cycle, what);
+        if (failed >= ERROR_LIMIT) begin
+          stop($sformatf("%0d failures", failed));
+        end
       end
     endfunction
+
+    // End the run with its summary, failing
+    function void stop(input string why);
+      $display("stopped at cycle %0d: %s", vif.cycle, why);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "aupd unit: %s", why);
+    endfunction
+
+    // End a run that hangs: no command completes for STALL_LIMIT cycles, or the run outlasts
+    // its cycle budget
+    task watchdog(input longint unsigned limit);
+      longint unsigned last_done;
+      last_done = vif.cycle;
+      forever begin
+        @(negedge vif.clk);
+        if (vif.cmd_done || !vif.rst_n) begin
+          last_done = vif.cycle;
+        end
+        if (vif.cycle - last_done > STALL_LIMIT) begin
+          failed++;
+          stop($sformatf("cycle watchdog, no completion for %0d cycles", STALL_LIMIT));
+        end
+        if (vif.cycle > limit) begin
+          failed++;
+          stop($sformatf("cycle watchdog, no end after %0d cycles", limit));
+        end
+      end
+    endtask
 
     // Run one command and wait for its completion
     task send(input cmd_t command, output status_e status, output logic [DETAIL_W-1:0] detail);
@@ -735,6 +770,11 @@ package fhd_aupd_test_pkg;
           $display("  stash %0d: unexpected rule %0d", i, vif.stash[i].rule.rule_id);
         end else begin
           model.rules[{vif.stash[i].tuple, vif.stash[i].rule}]++;
+        end
+        if (vif.stash[i].mask != vif.tuples[vif.stash[i].tuple].mask) begin
+          errors++;
+          $display("  stash %0d: mask copy differs from the mask of tuple %0d", i,
+                   vif.stash[i].tuple);
         end
         for (int w = 0; w < ACL_WAYS; w++) begin
           if (vif.stash[i].bucket[w] != ACL_INDEX_W'(acl_bucket(vif.stash[i].rule.key, w))) begin
@@ -1728,6 +1768,7 @@ package fhd_aupd_test_pkg;
       vif.peek_host_addr = '0;
       fork
         monitor_writes();
+        watchdog($test$plusargs("fill") ? FILL_CYCLE_LIMIT : CYCLE_LIMIT);
       join_none
       apply_reset(4);
       wait_sweep();
