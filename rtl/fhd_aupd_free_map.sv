@@ -2,6 +2,7 @@
 
 module fhd_aupd_free_map
   import fhd_pkg::*;
+  import fhd_aupd_pkg::*;
 (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -19,7 +20,7 @@ module fhd_aupd_free_map
     end else begin
       for (int unsigned b = 0; b < ACL_BANKS; b++) begin
         if (write[b]) begin
-          free[b][write_index[b]] <= !(write_row[b][0].valid && write_row[b][1].valid);
+          free[b][write_index[b][ACL_ROW_SELECT_W-1:0]] <= !(write_row[b][0].valid && write_row[b][1].valid);
         end
       end
     end

@@ -57,7 +57,7 @@ module fhd_aupd_path
   );
 
   for (genvar w = 0; w < ACL_WAYS; w++) begin : g_child_free
-    assign acl_child_free[w] = acl_free[{tuple, 1'(w)}][acl_hash_bucket[w]];
+    assign acl_child_free[w] = acl_free[{tuple, 1'(w)}][acl_hash_bucket[w][ACL_ROW_SELECT_W-1:0]];
   end
 
   // Steer the search to the table of the command

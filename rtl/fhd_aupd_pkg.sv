@@ -18,6 +18,9 @@ package fhd_aupd_pkg;
   // Bucket indices are held at the host table width, which is the wider one
   localparam int unsigned BUCKET_W = HOST_INDEX_W;
 
+  // Low bucket index bits that select an ACL row
+  localparam int unsigned ACL_ROW_SELECT_W = $clog2(ACL_ROWS);
+
   // Banks of each way, by bank index
   localparam logic [ACL_BANKS-1:0] WAY0_BANKS = {(ACL_BANKS / 2) {2'b01}};
   localparam logic [SEARCH_WAYS-1:0][ACL_BANKS-1:0] WAY_BANKS = {~WAY0_BANKS, WAY0_BANKS};
