@@ -24,6 +24,8 @@ module fhd_acl
   tuple_cfg_t     [        ACL_TUPLES-1:0]                 tuples;
   logic           [      ACL_TUPLES/2-1:0]                 pair_v6;
   logic           [        ACL_TUPLES-1:0]                 tuple_read;
+  logic           [         ACL_BANKS-1:0]                 update_req;
+  logic           [         ACL_BANKS-1:0]                 update_ack;
   logic           [         ACL_ROW_W-1:0]                 bank_rdata        [ACL_BANKS];
   acl_row_t       [         ACL_BANKS-1:0]                 rows;
 
@@ -87,6 +89,8 @@ module fhd_acl
     );
 
     assign rows[bank] = acl_row_t'(bank_rdata[bank]);
+    assign update_req[bank] = acl_port[bank].req;
+    assign update_ack[bank] = acl_port[bank].ack;
   end
 
   // Carry the probe to the cycle its rows arrive. The stash takes it one cycle after the probe.

@@ -15,6 +15,8 @@ module fhd_acl_chk
     input logic         [STASH_INDEX_W-1:0]                  stash_index,
     input stash_entry_t                                      stash_entry,
     input logic                                              stash_ack,
+    input logic         [    ACL_BANKS-1:0]                  update_req,
+    input logic         [    ACL_BANKS-1:0]                  update_ack,
     input logic                                              verdict_valid,
     input logic                                              verdict_hit,
     input logic         [    RULE_ID_W-1:0]                  verdict_rule_id,
@@ -23,12 +25,14 @@ module fhd_acl_chk
 
   localparam logic [PHASE_W-1:0] UPDATE_PHASE = update_phase(OFS_PROBE);
   localparam int unsigned VERDICT_DELAY = OFS_MERGE - OFS_PROBE;
+  localparam int unsigned PORTS = ACL_BANKS + 1;
+  localparam int unsigned WAIT_W = $clog2(SLOT_PERIOD + 1);
 
   logic [VERDICT_DELAY-1:0] probe_history;
-  logic [ACL_TUPLES/2-1:0]  pair_v6_1;
-  logic [ACL_TUPLES/2-1:0]  pair_v6_2;
-  logic [ACL_TUPLES/2-1:0]  pair_v6_3;
-  logic [ACL_TUPLES/2-1:0]  pair_settled;
+  logic [ ACL_TUPLES/2-1:0] pair_v6_1;
+  logic [ ACL_TUPLES/2-1:0] pair_v6_2;
+  logic [ ACL_TUPLES/2-1:0] pair_v6_3;
+  logic [ ACL_TUPLES/2-1:0] pair_settled;
 
   // Check pairs only when the family held since the probe was hashed, because a mask write
   // on an empty tuple may change it under lookups in flight
@@ -63,6 +67,31 @@ module fhd_acl_chk
   // The stash compare one cycle after the probe relies on this
   assert property (@(posedge clk) disable iff (!rst_n) stash_ack |-> !probe_valid)
   else $error("stash write at the end of a probe cycle");
+
+  // Count the cycles each bank port and the stash port has waited outside the sweep
+  logic [PORTS-1:0]             port_req;
+  logic [PORTS-1:0]             port_ack;
+  logic [PORTS-1:0][WAIT_W-1:0] port_wait_q;
+
+  assign port_req = {stash_req, update_req};
+  assign port_ack = {stash_ack, update_ack};
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (!rst_n || sweep || !port_req[port] || port_ack[port]) begin
+        port_wait_q[port] <= '0;
+      end else begin
+        port_wait_q[port] <= port_wait_q[port] + 1'b1;
+      end
+    end
+  end
+
+  // Every update request is granted within six cycles, one slot period
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    a_grant_wait :
+    assert property (@(posedge clk) !rst_n || !port_req[port] || port_ack[port] ||
+        (port_wait_q[port] < WAIT_W'(SLOT_PERIOD - 1)));
+  end
 
   // IPv6 pairs share their rows and claim the odd tuple
   for (genvar pair = 0; pair < ACL_TUPLES / 2; pair++) begin : g_pair
@@ -117,6 +146,8 @@ bind fhd_acl fhd_acl_chk u_acl_chk (
     .stash_index    (stash.wr_index),
     .stash_entry    (stash.wr_entry),
     .stash_ack      (stash.wr_ack),
+    .update_req     (update_req),
+    .update_ack     (update_ack),
     .verdict_valid  (verdict.valid),
     .verdict_hit    (verdict.hit),
     .verdict_rule_id(verdict.rule_id),

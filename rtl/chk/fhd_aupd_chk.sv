@@ -279,16 +279,44 @@ module fhd_aupd_chk
     end
   end
 
+  // A stash clear that publishes nothing is a refill, and the last write to some bank must
+  // already have placed the entry's rule, an IPv4 slot or the low half of an IPv6 pair
+  acl_rule_t stash_clear_rule;
+  logic      stash_refill_clear;
+  logic      stash_refill_copied;
+
+  assign stash_clear_rule   = stash_entries[stash_wr_index].rule;
+  assign stash_refill_clear = stash_wr_ack && !stash_wr_entry.valid && !publishing;
+
+  always_comb begin
+    stash_refill_copied = 1'b0;
+    for (int unsigned b = 0; b < ACL_BANKS; b++) begin
+      if (acl_moved_q[b] && ((acl_moved_slot_q[b].payload == pack_v4_rule(
+              stash_clear_rule
+          )) || (acl_moved_slot_q[b].payload == stash_clear_rule[ACL_PAYLOAD_W-1:0]))) begin
+        stash_refill_copied = 1'b1;
+      end
+    end
+  end
+
   a_acl_read_before_write :
   assert property (@(posedge clk) disable iff (!rst_n) acl_blind == '0);
-  a_acl_copy_before_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) acl_lost == '0);
   a_acl_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) acl_wide_change == '0);
   a_host_read_before_write :
   assert property (@(posedge clk) disable iff (!rst_n) host_blind == '0);
+
+  // Copy before clear. A rule or host route that a move displaces was written to its other
+  // bucket in an earlier update cycle, and a refilled rule was written to the table before
+  // its stash entry is cleared. Table writes reach the tile one cycle after their grant and
+  // the stash changes at the end of its grant cycle, so for every lookup the entry is in a
+  // bucket or in the stash.
+  a_acl_copy_before_clear :
+  assert property (@(posedge clk) !rst_n || (acl_lost == '0));
   a_host_copy_before_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) host_lost == '0);
+  assert property (@(posedge clk) !rst_n || (host_lost == '0));
+  a_stash_refill_copy_first :
+  assert property (@(posedge clk) !rst_n || !stash_refill_clear || stash_refill_copied);
   a_host_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) host_wide_change == '0);
 
@@ -296,7 +324,7 @@ module fhd_aupd_chk
   for (genvar b = 0; b < ACL_BANKS; b++) begin : g_free_bit
     a_free_bit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        acl_rvalid[b] |-> acl_free[b][acl_read_addr_q[b]] ==
+        acl_rvalid[b] |-> acl_free[b][acl_read_addr_q[b][ACL_ROW_SELECT_W-1:0]] ==
         !(acl_rdata[b][0].valid && acl_rdata[b][1].valid));
   end
 

@@ -5,7 +5,12 @@ module fhd_ctl_chk
 #(
     parameter int unsigned CPL_DEPTH = 8,
     localparam int unsigned CPL_LEVEL_W = $clog2(CPL_DEPTH + 1),
-    localparam int unsigned FENCE_W = $clog2(PUBLISH_FENCE + 1)
+    localparam int unsigned FENCE_W = $clog2(PUBLISH_FENCE + 1),
+    localparam int unsigned TRACK_DEPTH = 16,
+    localparam int unsigned TRACK_INDEX_W = $clog2(TRACK_DEPTH),
+    localparam int unsigned TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1),
+    localparam int unsigned CPL_WAIT_LIMIT = 65536,
+    localparam int unsigned CPL_WAIT_W = $clog2(CPL_WAIT_LIMIT + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -225,6 +230,80 @@ module fhd_ctl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       route_fence_open == (since_publish == FENCE_W'(PUBLISH_FENCE)) &&
       acl_fence_open == route_fence_open);
+
+  // Keep the opcode and tag of every accepted command until its completion leaves
+  localparam int unsigned HEAD_W = $bits(opcode_e) + TAG_W;
+
+  logic                                 cmd_beat;
+  logic                                 cmd_accept;
+  logic                                 cpl_take;
+  logic                                 cmd_first_q;
+  logic [       HEAD_W-1:0]             cmd_head_q;
+  logic [       HEAD_W-1:0]             cmd_head;
+  logic [  TRACK_DEPTH-1:0][HEAD_W-1:0] track_q;
+  logic [TRACK_INDEX_W-1:0]             track_read_q;
+  logic [TRACK_INDEX_W-1:0]             track_write_q;
+  logic [TRACK_COUNT_W-1:0]             track_count_q;
+  logic [   CPL_WAIT_W-1:0]             oldest_wait_q;
+
+  assign cmd_beat   = s_cmd_tvalid && s_cmd_tready;
+  assign cmd_accept = cmd_beat && s_cmd_tlast;
+  assign cpl_take   = m_cpl_tvalid && m_cpl_tready && m_cpl_tlast;
+  assign cmd_head   = cmd_first_q ? s_cmd_tdata[HEAD_W-1:0] : cmd_head_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_first_q   <= 1'b1;
+      track_read_q  <= '0;
+      track_write_q <= '0;
+      track_count_q <= '0;
+    end else begin
+      if (cmd_beat) begin
+        cmd_first_q <= s_cmd_tlast;
+      end
+      if (cmd_accept) begin
+        track_write_q <= track_write_q + 1'b1;
+      end
+      if (cpl_take) begin
+        track_read_q <= track_read_q + 1'b1;
+      end
+      track_count_q <= track_count_q + TRACK_COUNT_W'(cmd_accept) - TRACK_COUNT_W'(cpl_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_beat && cmd_first_q) begin
+      cmd_head_q <= s_cmd_tdata[HEAD_W-1:0];
+    end
+    if (cmd_accept) begin
+      track_q[track_write_q] <= cmd_head;
+    end
+  end
+
+  // Count cycles without a completion while commands wait and the stream is not held off
+  always_ff @(posedge clk) begin
+    if (!rst_n || cpl_take || (track_count_q == '0)) begin
+      oldest_wait_q <= '0;
+    end else if (!(m_cpl_tvalid && !m_cpl_tready) && (oldest_wait_q != CPL_WAIT_W'(CPL_WAIT_LIMIT)))
+    begin
+      oldest_wait_q <= oldest_wait_q + 1'b1;
+    end
+  end
+
+  // Every accepted command completes exactly once, in acceptance order
+  a_cpl_has_command :
+  assert property (@(posedge clk) !rst_n || !cpl_take || (track_count_q != '0));
+
+  a_cpl_in_order :
+  assert property (@(posedge clk)
+      !rst_n || !cpl_take || (m_cpl_tdata[HEAD_W-1:0] == track_q[track_read_q]));
+
+  a_cpl_track_room :
+  assert property (@(posedge clk)
+      !rst_n || !cmd_accept || cpl_take || (track_count_q != TRACK_COUNT_W'(TRACK_DEPTH)));
+
+  a_cpl_completes :
+  assert property (@(posedge clk) !rst_n || (oldest_wait_q != CPL_WAIT_W'(CPL_WAIT_LIMIT)));
 
 endmodule
 
