@@ -23,7 +23,13 @@ module fhd_bank_chk
     input logic                   we,
     input logic [  REQUEST_W-1:0] request,
     input logic                   ack,
-    input logic                   rvalid
+    input logic                   rvalid,
+    // Banks that are not swept leave the memory request unchecked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                   ram_en,
+    input logic                   ram_we,
+    input logic [ ROW_ADDR_W-1:0] ram_addr
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned WAIT_W = $clog2(SLOT_PERIOD + 1);
@@ -43,6 +49,27 @@ module fhd_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_write |-> sweep_addr == ROW_ADDR_W'(sweep_row))
   else $error("sweep address differs from the sweep row");
+
+  // Read swept memories only at rows written since reset
+  // A write presented in one cycle is visible to a read presented in the next, so this also
+  // checks a read in the first cycle after the sweep against the last sweep write.
+  if (SWEPT) begin : g_written
+    logic written[ROWS];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          written[row] <= 1'b0;
+        end
+      end else if (ram_en && ram_we && 32'(ram_addr) < ROWS) begin
+        written[ram_addr] <= 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_en && !ram_we |-> 32'(ram_addr) < ROWS && written[ram_addr])
+    else $error("read of a row not written since reset");
+  end
 
   // Lookups stay out of the update and sweep cycles
   assert property (@(posedge clk) disable iff (!rst_n) lookup_en |-> !update_cycle)
@@ -112,5 +139,8 @@ bind fhd_bank fhd_bank_chk #(
     .we          (port.we),
     .request     ({port.we, port.addr, port.wdata}),
     .ack         (port.ack),
-    .rvalid      (port.rvalid)
+    .rvalid      (port.rvalid),
+    .ram_en      (ram_en),
+    .ram_we      (ram_we),
+    .ram_addr    (ram_addr)
 );
