@@ -35,42 +35,37 @@ module fhd_bank
     $error("fhd_bank: latency %0d is below the registered request and read data", LATENCY);
   end
 
+  // The phase restarts at zero after reset
   localparam logic [PHASE_W-1:0] PHASE_BEFORE_UPDATE = update_phase(OFFSET + SLOT_PERIOD - 1);
-  localparam logic [SWEEP_ROW_W-1:0] LAST_SWEEP_ROW = SWEEP_ROW_W'(SWEEP_ROWS - 1);
+  localparam bit UPDATE_AFTER_RESET = (UPDATE_PHASE == '0);
 
-  logic                   sweep_next;
-  logic [SWEEP_ROW_W-1:0] sweep_row_next;
-  logic                   update_cycle;
-  logic                   sweep_write;
-  logic [ ROW_ADDR_W-1:0] sweep_addr;
-  logic                   ram_en;
-  logic                   ram_we;
-  logic [ ROW_ADDR_W-1:0] ram_addr;
-  logic [      WIDTH-1:0] ram_wdata;
-  logic [    LATENCY-1:0] read_pending;
+  logic                  update_phase_q;
+  logic                  update_cycle;
+  logic                  sweep_write;
+  logic                  ram_en;
+  logic                  ram_we;
+  logic [ROW_ADDR_W-1:0] ram_addr;
+  logic [     WIDTH-1:0] ram_wdata;
+  logic [   LATENCY-1:0] read_pending;
 
-  // Decide update and sweep cycles one cycle ahead
-  // The slot broadcast crosses the whole block, so it only feeds registers here and never a
-  // multiplexer select on the way to the memory request registers.
-  assign sweep_next = slot.sweep && (slot.sweep_row != LAST_SWEEP_ROW);
-  assign sweep_row_next = slot.sweep_row + 1'b1;
-
+  // Decode the update phase one cycle ahead
+  // The phase broadcast crosses the whole block, so it feeds a register here rather than the
+  // grant and the multiplexer select on the way to the memory request registers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      update_cycle <= 1'b0;
-      sweep_write  <= SWEPT;
-      sweep_addr   <= '0;
+      update_phase_q <= UPDATE_AFTER_RESET;
     end else begin
-      update_cycle <= (slot.phase == PHASE_BEFORE_UPDATE) && !sweep_next;
-      sweep_write  <= SWEPT && sweep_next && (32'(sweep_row_next) < ROWS);
-      sweep_addr   <= ROW_ADDR_W'(sweep_row_next);
+      update_phase_q <= (slot.phase == PHASE_BEFORE_UPDATE);
     end
   end
 
   // Grant the update port in its own cycle only
+  assign update_cycle = update_phase_q && !slot.sweep;
   assign port.ack = port.req && update_cycle;
 
   // Sweep every row to zero while lookups and updates are held off
+  assign sweep_write = SWEPT && slot.sweep && (32'(slot.sweep_row) < ROWS);
+
   always_comb begin
     ram_en = lookup_en;
     ram_we = 1'b0;
@@ -79,7 +74,7 @@ module fhd_bank
     if (sweep_write) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
-      ram_addr = sweep_addr;
+      ram_addr = ROW_ADDR_W'(slot.sweep_row);
       ram_wdata = '0;
     end else if (port.ack) begin
       ram_en   = 1'b1;

@@ -10,25 +10,23 @@ module fhd_bank_chk
     parameter logic [PHASE_W-1:0] UPDATE_PHASE = '0,
     parameter bit SWEPT = 1'b0
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   sweep,
-    input logic [SWEEP_ROW_W-1:0] sweep_row,
-    input logic [    PHASE_W-1:0] phase,
-    input logic [ ROW_ADDR_W-1:0] sweep_addr,
-    input logic                   update_cycle,
-    input logic                   sweep_write,
-    input logic                   lookup_en,
-    input logic                   req,
-    input logic                   we,
-    input logic [  REQUEST_W-1:0] request,
-    input logic                   ack,
-    input logic                   rvalid,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  sweep,
+    input logic [   PHASE_W-1:0] phase,
+    input logic                  update_cycle,
+    input logic                  sweep_write,
+    input logic                  lookup_en,
+    input logic                  req,
+    input logic                  we,
+    input logic [ REQUEST_W-1:0] request,
+    input logic                  ack,
+    input logic                  rvalid,
     // Banks that are not swept leave the memory request unchecked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                   ram_en,
-    input logic                   ram_we,
-    input logic [ ROW_ADDR_W-1:0] ram_addr
+    input logic                  ram_en,
+    input logic                  ram_we,
+    input logic [ROW_ADDR_W-1:0] ram_addr
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -37,18 +35,11 @@ module fhd_bank_chk
   logic [ WAIT_W-1:0] wait_count;
   logic [LATENCY-1:0] read_grants;
 
-  // Match the early update and sweep decisions to the slot broadcast
+  // Match the early update phase decode to the slot broadcast
   assert property (@(posedge clk) disable iff (!rst_n)
       update_cycle == (phase == UPDATE_PHASE && !sweep))
   else $error("update cycle differs from the slot phase");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_write == (SWEPT && sweep && 32'(sweep_row) < ROWS))
-  else $error("sweep write differs from the sweep broadcast");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_write |-> sweep_addr == ROW_ADDR_W'(sweep_row))
-  else $error("sweep address differs from the sweep row");
 
   // Read swept memories only at rows written since reset
   // A write presented in one cycle is visible to a read presented in the next, so this also
@@ -129,9 +120,7 @@ bind fhd_bank fhd_bank_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .sweep       (slot.sweep),
-    .sweep_row   (slot.sweep_row),
     .phase       (slot.phase),
-    .sweep_addr  (sweep_addr),
     .update_cycle(update_cycle),
     .sweep_write (sweep_write),
     .lookup_en   (lookup_en),
