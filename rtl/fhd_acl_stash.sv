@@ -15,9 +15,12 @@ module fhd_acl_stash
     output acl_candidate_t  [STASH_WINNERS-1:0] candidates
 );
 
-  localparam logic [PHASE_W-1:0] UPDATE_PHASE = update_phase(OFS_PROBE);
+  localparam logic [PHASE_W-1:0] PHASE_BEFORE_UPDATE = update_phase(OFS_PROBE + SLOT_PERIOD - 1);
+  localparam logic [SWEEP_ROW_W-1:0] LAST_SWEEP_ROW = SWEEP_ROW_W'(SWEEP_ROWS - 1);
   localparam int unsigned TUPLE_CODES = 1 << TUPLE_W;
 
+  logic                                                              sweep_next;
+  logic                                                              update_cycle;
   logic                                                              write;
   logic           [STASH_ENTRIES-1:0]                                entry_valid;
   logic           [STASH_ENTRIES-1:0][ TUPLE_W-1:0]                  entry_tuple;
@@ -28,8 +31,21 @@ module fhd_acl_stash
   acl_candidate_t [ STASH_LEAVES-1:0]                                leaves;
   acl_candidate_t [ STASH_LEAVES-1:0]                                leaves_q;
 
-  // Grant writes in the ACL banks' update cycle
-  assign write = stash.wr_req && (slot.phase == UPDATE_PHASE) && !slot.sweep;
+  // Decide the ACL banks' update cycle one cycle ahead, as the banks do. The slot broadcast
+  // crosses the whole block and the write enable reaches every entry, so the broadcast only
+  // feeds this register.
+  assign sweep_next = slot.sweep && (slot.sweep_row != LAST_SWEEP_ROW);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_cycle <= 1'b0;
+    end else begin
+      update_cycle <= (slot.phase == PHASE_BEFORE_UPDATE) && !sweep_next;
+    end
+  end
+
+  // Grant writes in the update cycle
+  assign write = stash.wr_req && update_cycle;
   assign stash.wr_ack = write;
 
   // Store entries

@@ -7,6 +7,7 @@ rtl/fhd_cmd_if.sv
 rtl/fhd_cfg_if.sv
 rtl/fhd_stash_if.sv
 rtl/fhd_stat_if.sv
+rtl/fhd_h3_fold.sv
 rtl/fhd_ram_sp.sv
 rtl/fhd_bank.sv
 rtl/fhd_aupd_hash.sv
