@@ -10,7 +10,6 @@ rtl/fhd_stat_if.sv
 rtl/fhd_h3_fold.sv
 rtl/fhd_ram_sp.sv
 rtl/fhd_bank.sv
-rtl/fhd_h3_fold.sv
 rtl/fhd_aupd_hash.sv
 rtl/fhd_aupd_stash_scan.sv
 rtl/fhd_aupd_acl_slots.sv
