@@ -13,6 +13,10 @@ package fhd_aupd_test_pkg;
   localparam int unsigned ACL_TABLE_SLOTS = ACL_WAYS * ACL_ROWS * ACL_SLOTS;
   localparam int unsigned HOST_RATED = 32768;
   localparam int unsigned FILL_CHECK_PERIOD = 2048;
+  localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned STALL_LIMIT = 200_000;
+  localparam longint unsigned CYCLE_LIMIT = 1_500_000;
+  localparam longint unsigned FILL_CYCLE_LIMIT = 8_000_000;
 
   // Outcome of the reference path search over the current tables
   typedef struct {
@@ -358,16 +362,27 @@ package fhd_aupd_test_pkg;
       watched_t hot[$];
       bit hot_seen[string];
       int unsigned seen_writes;
-      int pending;
+      int unsigned pending[$];
+      longint unsigned pending_due[$];
+      stash_entry_t [STASH_ENTRIES-1:0] stash_history[$];
+      longint unsigned tick;
       int unsigned next;
       seen_writes = 0;
-      pending = -1;
       next = 0;
-      while (!watch_stop || pending >= 0) begin
+      tick = 0;
+      while (!watch_stop || pending.size() > 0) begin
         @(negedge vif.clk);
-        if (pending >= 0) begin
-          check_probe(host, tuple, wide, hot[pending]);
-          pending = -1;
+        tick++;
+
+        // Keep the stash of the last LAT_ACL cycles. A probe sees the stash of the cycle after it.
+        stash_history.push_back(vif.stash);
+        if (stash_history.size() > LAT_ACL) begin
+          void'(stash_history.pop_front());
+        end
+        if (pending.size() > 0 && pending_due[0] == tick) begin
+          check_probe(host, tuple, wide, hot[pending[0]], stash_history[0]);
+          void'(pending.pop_front());
+          void'(pending_due.pop_front());
         end
         while (seen_writes < write_rows.size()) begin
           int unsigned bank;
@@ -414,11 +429,14 @@ package fhd_aupd_test_pkg;
         vif.peek_acl_en  = 1'b0;
         vif.peek_host_en = 1'b0;
         if (!watch_stop && hot.size() > 0 && vif.phase != TABLE_PHASE) begin
-          pending = next % hot.size();
+          int unsigned index;
+          index = next % hot.size();
           next++;
+          pending.push_back(index);
+          pending_due.push_back(tick + (host ? LAT_HOST : LAT_ACL));
           for (int w = 0; w < 2; w++) begin
-            vif.peek_acl_addr[w]  = ACL_INDEX_W'(hot[pending].bucket[w]);
-            vif.peek_host_addr[w] = HOST_INDEX_W'(hot[pending].bucket[w]);
+            vif.peek_acl_addr[w]  = ACL_INDEX_W'(hot[index].bucket[w]);
+            vif.peek_host_addr[w] = HOST_INDEX_W'(hot[index].bucket[w]);
           end
           if (host) begin
             vif.peek_host_en = 1'b1;
@@ -433,7 +451,8 @@ package fhd_aupd_test_pkg;
 
     // Look for one probed entry in both of its rows, and in the stash for a rule
     function void check_probe(input bit host, input int unsigned tuple, input bit wide,
-                              input watched_t entry);
+                              input watched_t entry,
+                              input stash_entry_t [STASH_ENTRIES-1:0] stash);
       bit present;
       present = 1'b0;
       for (int w = 0; w < 2; w++) begin
@@ -455,8 +474,8 @@ package fhd_aupd_test_pkg;
       end
       if (!host) begin
         for (int i = 0; i < STASH_ENTRIES; i++) begin
-          present |= vif.stash[i].valid && (vif.stash[i].tuple == TUPLE_W'(tuple)) &&
-              (vif.stash[i].rule == entry.rule);
+          present |= stash[i].valid && (stash[i].tuple == TUPLE_W'(tuple)) &&
+              (stash[i].rule == entry.rule);
         end
       end
       probes++;
@@ -565,8 +584,39 @@ package fhd_aupd_test_pkg;
       end else begin
         failed++;
         $display("FAIL at cycle %0d: %s", vif.cycle, what);
+        if (failed >= ERROR_LIMIT) begin
+          stop($sformatf("%0d failures", failed));
+        end
       end
     endfunction
+
+    // End the run with its summary, failing
+    function void stop(input string why);
+      $display("stopped at cycle %0d: %s", vif.cycle, why);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "aupd unit: %s", why);
+    endfunction
+
+    // End a run that hangs: no command completes for STALL_LIMIT cycles, or the run outlasts
+    // its cycle budget
+    task watchdog(input longint unsigned limit);
+      longint unsigned last_done;
+      last_done = vif.cycle;
+      forever begin
+        @(negedge vif.clk);
+        if (vif.cmd_done || !vif.rst_n) begin
+          last_done = vif.cycle;
+        end
+        if (vif.cycle - last_done > STALL_LIMIT) begin
+          failed++;
+          stop($sformatf("cycle watchdog, no completion for %0d cycles", STALL_LIMIT));
+        end
+        if (vif.cycle > limit) begin
+          failed++;
+          stop($sformatf("cycle watchdog, no end after %0d cycles", limit));
+        end
+      end
+    endtask
 
     // Run one command and wait for its completion
     task send(input cmd_t command, output status_e status, output logic [DETAIL_W-1:0] detail);
@@ -608,22 +658,27 @@ package fhd_aupd_test_pkg;
 
     // Read every ACL bank back through the lookup port
     task read_acl_image();
-      int pending;
+      int unsigned pending[$];
+      longint unsigned pending_due[$];
+      longint unsigned tick;
       int unsigned row;
-      pending = -1;
-      row = 0;
-      while (row < ACL_ROWS || pending >= 0) begin
+      row  = 0;
+      tick = 0;
+      while (row < ACL_ROWS || pending.size() > 0) begin
         @(negedge vif.clk);
-        if (pending >= 0) begin
+        tick++;
+        if (pending.size() > 0 && pending_due[0] == tick) begin
           for (int b = 0; b < ACL_BANKS; b++) begin
-            acl_image[b][pending] = vif.acl_rdata[b];
+            acl_image[b][pending[0]] = vif.acl_rdata[b];
           end
-          pending = -1;
+          void'(pending.pop_front());
+          void'(pending_due.pop_front());
         end
         if (row < ACL_ROWS && vif.phase != TABLE_PHASE) begin
           vif.peek_acl_en = 1'b1;
           vif.peek_acl_addr = {2{ACL_INDEX_W'(row)}};
-          pending = row;
+          pending.push_back(row);
+          pending_due.push_back(tick + LAT_ACL);
           row++;
         end else begin
           vif.peek_acl_en = 1'b0;
@@ -641,6 +696,7 @@ package fhd_aupd_test_pkg;
       vif.peek_host_addr = {2{HOST_INDEX_W'(row)}};
       @(negedge vif.clk);
       vif.peek_host_en = 1'b0;
+      repeat (LAT_HOST - 1) @(negedge vif.clk);
       for (int w = 0; w < HOST_WAYS; w++) begin
         rows[w] = vif.host_rdata[w];
       end
@@ -714,6 +770,11 @@ package fhd_aupd_test_pkg;
           $display("  stash %0d: unexpected rule %0d", i, vif.stash[i].rule.rule_id);
         end else begin
           model.rules[{vif.stash[i].tuple, vif.stash[i].rule}]++;
+        end
+        if (vif.stash[i].mask != vif.tuples[vif.stash[i].tuple].mask) begin
+          errors++;
+          $display("  stash %0d: mask copy differs from the mask of tuple %0d", i,
+                   vif.stash[i].tuple);
         end
         for (int w = 0; w < ACL_WAYS; w++) begin
           if (vif.stash[i].bucket[w] != ACL_INDEX_W'(acl_bucket(vif.stash[i].rule.key, w))) begin
@@ -1707,6 +1768,7 @@ package fhd_aupd_test_pkg;
       vif.peek_host_addr = '0;
       fork
         monitor_writes();
+        watchdog($test$plusargs("fill") ? FILL_CYCLE_LIMIT : CYCLE_LIMIT);
       join_none
       apply_reset(4);
       wait_sweep();
