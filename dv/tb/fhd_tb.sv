@@ -89,7 +89,7 @@ module fhd_tb;
       $display("0 passed, 1 failed");
       $finish;
     end
-    test.env = env;
+    test.attach(env);
     env.start();
 
     // Stop a hung run

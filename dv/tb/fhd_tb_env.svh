@@ -286,13 +286,7 @@ class fhd_env;
 
   // Oldest model version a key in flight may still be checked against
   function int oldest_needed_version();
-    longint accepted;
-    int lower = 0;
-    if (scoreboard.unchecked.size() > 0) accepted = scoreboard.unchecked[0].accepted;
-    else if (scoreboard.pending.size() > 0) accepted = scoreboard.pending[0].accepted;
-    else return model.version;
-    while (lower < scoreboard.presented.size() && scoreboard.presented[lower] < accepted) lower++;
-    return lower;
+    return scoreboard.oldest_needed();
   endfunction
 
   // Wait until quiet and 64 cycles past the last completion, when every unlinked block is free

@@ -632,4 +632,17 @@ class fhd_model;
       routes[key] = kept;
     end
   endfunction
+
+  // Drop every entry that died at or before a version no lookup can still see
+  function void prune(int oldest);
+    rule_entry kept_rules[$];
+    prune_routes(oldest);
+    foreach (hosts[vrf]) begin
+      host_entry kept[$];
+      foreach (hosts[vrf][i]) if (hosts[vrf][i].died > oldest) kept.push_back(hosts[vrf][i]);
+      hosts[vrf] = kept;
+    end
+    foreach (rules[i]) if (rules[i].died > oldest) kept_rules.push_back(rules[i]);
+    rules = kept_rules;
+  endfunction
 endclass

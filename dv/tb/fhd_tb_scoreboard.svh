@@ -3,6 +3,7 @@
 typedef struct {
   key_item key;
   longint  accepted;
+  int      lower;
 } key_record;
 
 typedef struct {
@@ -10,8 +11,13 @@ typedef struct {
   longint     accepted;
   longint     seen;
   result_item result;
+  int         lower;
   int         upper;
 } result_record;
+
+// States kept below the floor to name the one a failing result reverted to
+localparam int KeptBelowFloor = 8;
+localparam int PruneStep = 16;
 
 class fhd_scoreboard;
   fhd_model model;
@@ -33,6 +39,16 @@ class fhd_scoreboard;
   // Keys waiting for their result, results waiting for their commands
   key_record pending[$];
   result_record unchecked[$];
+
+  // Earliest state the checked results allow, and the result that set it
+  int floor;
+  longint floor_accepted;
+  bit [7:0] floor_tag;
+  int below_floor;
+
+  // Model history: pruned up to pruned_at, kept from history_from for a test that reads it
+  int pruned_at;
+  int history_from = Forever;
 
   // Lookup statistics
   longint accepted_keys;
@@ -82,6 +98,11 @@ class fhd_scoreboard;
     dropped_at_reset += pending.size() + unchecked.size();
     pending.delete();
     unchecked.delete();
+    floor = 0;
+    floor_accepted = 0;
+    floor_tag = 0;
+    pruned_at = 0;
+    if (history_from != Forever) history_from = 0;
     lookups_since_clear = 0;
     cmd_count = 0;
     cmd_errors = 0;
@@ -203,6 +224,7 @@ class fhd_scoreboard;
     end
 
     check_ready();
+    prune();
   endfunction
 
   // Key and result events
@@ -210,6 +232,10 @@ class fhd_scoreboard;
     key_record record;
     record.key = k;
     record.accepted = cycle;
+
+    // Count completions presented before this cycle, from the newest back
+    record.lower = presented.size();
+    while (record.lower > 0 && presented[record.lower-1] >= cycle) record.lower--;
     pending.push_back(record);
     accepted_keys++;
     lookups_since_clear++;
@@ -226,6 +252,7 @@ class fhd_scoreboard;
     record.accepted = pending[0].accepted;
     record.seen = cycle;
     record.result = r;
+    record.lower = pending[0].lower;
     record.upper = received;
     void'(pending.pop_front());
     latency = int'(cycle - record.accepted);
@@ -265,34 +292,50 @@ class fhd_scoreboard;
     end
   endfunction
 
-  // Before-or-after rule: one state from the last completion before the key to the running command
+  // Before-or-after rule with a floor: the earliest matching state at or above both the floor and
+  // the last completion before the key, up to the last command received
   function void check_result(result_record record);
-    int lower = 0;
+    int start = (floor > record.lower) ? floor : record.lower;
     bit [7:0] actions[$];
     result_item expected;
     result_item first;
-    while (lower < presented.size() && presented[lower] < record.accepted) lower++;
+    int reverted = -1;
     results_checked++;
     if (record.result.route_hit) route_hits++;
     if (record.result.host_hit) host_hits++;
     if (record.result.acl_hit) acl_hits++;
-    for (int at = lower; at <= record.upper; at++) begin
-      if (at > lower && !model.changed[at]) continue;
+    for (int at = start; at <= record.upper; at++) begin
+      if (at > start && !model.changed[at]) continue;
       expected = model.lookup(record.key, at, actions);
-      if (at == lower) first = expected;
+      if (at == start) first = expected;
       if (result_matches(record.result, expected, actions)) begin
+        if (at > floor) begin
+          floor = at;
+          floor_accepted = record.accepted;
+          floor_tag = record.key.tag;
+        end
         pass();
+        prune();
         return;
       end
     end
+
+    // Look for a state below the floor that the result shows, while the history still holds it
+    for (int at = start - 1; at >= record.lower && at >= pruned_at && reverted < 0; at--) begin
+      bit [7:0] older_actions[$];
+      if (result_matches(record.result, model.lookup(record.key, at, older_actions), older_actions))
+        reverted = at;
+    end
+    if (reverted >= 0) below_floor++;
     fail($sformatf(
-         "result differs: key %s accepted in cycle %0d, states %0d to %0d\n  expected %s\n  seen     %s",
+         "result differs: key %s accepted in cycle %0d, states %0d to %0d, floor %0d\n  expected %s\n  seen     %s",
          key_string(
              record.key
          ),
          record.accepted,
-         lower,
+         record.lower,
          record.upper,
+         floor,
          result_string(
              first
          ),
@@ -300,8 +343,33 @@ class fhd_scoreboard;
              record.result
          )
          ));
-    if (record.upper > lower)
+    if (record.upper > start)
       $display("  expected at state %0d: %s", record.upper, result_string(expected));
+    if (reverted >= 0)
+      $display(
+          "  matches state %0d, below the floor %0d set by the result of tag %02h accepted in cycle %0d",
+          reverted,
+          floor,
+          floor_tag,
+          floor_accepted
+      );
+  endfunction
+
+  // Oldest state a result in flight or to come can be checked against
+  function int oldest_needed();
+    int oldest = presented.size();
+    if (pending.size() > 0 && pending[0].lower < oldest) oldest = pending[0].lower;
+    if (unchecked.size() > 0 && unchecked[0].lower < oldest) oldest = unchecked[0].lower;
+    return (floor > oldest) ? floor : oldest;
+  endfunction
+
+  // Drop model entries that died below the states still needed, a few states at a time
+  function void prune();
+    int oldest = oldest_needed() - KeptBelowFloor;
+    if (oldest > history_from) oldest = history_from;
+    if (oldest - pruned_at < PruneStep) return;
+    model.prune(oldest);
+    pruned_at = oldest;
   endfunction
 
   static function bit result_matches(result_item seen, result_item expected, bit [7:0] actions[$]);
@@ -335,6 +403,7 @@ class fhd_scoreboard;
       $display("Results: %0d route hits, %0d host hits, %0d ACL hits", route_hits, host_hits,
                acl_hits);
       $display("Latency: min %0d, max %0d cycles", latency_min, latency_max);
+      $display("Order: floor at state %0d, %0d results below it", floor, below_floor);
     end
     if (commands.size() > 0 || completed > 0) begin
       string text = "";

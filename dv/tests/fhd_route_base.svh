@@ -19,6 +19,12 @@ class fhd_route_base extends fhd_test_base;
     super.new(name);
   endfunction
 
+  // Keep the model history that the NO_SPACE scan reads
+  virtual function void attach(fhd_env env);
+    super.attach(env);
+    env.scoreboard.history_from = 0;
+  endfunction
+
   function void check(bit condition, string message);
     env.scoreboard.check(condition, $sformatf("%s: %s", name, message));
   endfunction
@@ -148,6 +154,7 @@ class fhd_route_base extends fhd_test_base;
         progress($sformatf("NO_SPACE for %s:%s", c.describe(), detail));
       end
     end
+    env.scoreboard.history_from = scanned;
   endfunction
 
   // Quiet point: pools after release, occupancy, NO_SPACE causes, then trim the model
