@@ -84,6 +84,8 @@ localparam int ResultPool = 11;
 localparam int TrieKeyBits = 66;
 localparam int TrieStride = 6;
 localparam int TrieLevels = 11;
+localparam int Slash48Length = 48;
+localparam int Slash48Level = 7;
 
 class fhd_model;
   // Versioned tables, version n is the state after command n
@@ -515,8 +517,10 @@ class fhd_model;
     return v6 ? length : length + 5;
   endfunction
 
+  // A /48 sits in the /48 bitmap of its level-7 node, never in level 8
   static function int trie_level(bit v6, int length);
     int t = trie_length(v6, length);
+    if (v6 && length == Slash48Length) return Slash48Level;
     return (t >= TrieKeyBits) ? TrieLevels - 1 : t / TrieStride;
   endfunction
 
