@@ -112,6 +112,10 @@ class fhd_test_reset_traffic extends fhd_directed_base;
   bit [31:0] status;
   bit [31:0] scratch;
   bit [31:0] scratch_written;
+  longint release_cycle;
+  bit [31:0] scratch_end;
+  bit [31:0] scratch_end_read;
+  bit end_access_done;
 
   function new(string name = "reset_traffic");
     super.new(name);
@@ -191,6 +195,23 @@ class fhd_test_reset_traffic extends fhd_directed_base;
     join_none
     if (hold > 1) repeat (hold - 1) @(posedge env.sys.clk);
     env.sys.rst_n <= 1'b1;
+    release_cycle = env.sys.cycle;
+  endtask
+
+  // Present an AXI4-Lite write and read of SCRATCH in the first cycle after the sweep, timed from
+  // the sweep length measured at the first reset
+  task access_at_sweep_end();
+    longint target = release_cycle + env.sweep_cycles;
+    end_access_done = 1'b0;
+    scratch_end = 32'h0e0d_0000 | 32'(release_cycle[15:0]);
+    scratch_end_read = '0;
+    fork
+      begin
+        while (env.sys.cycle < target - 2) @(posedge env.sys.clk);
+        env.axil_driver.write_and_read(RegScratch, scratch_end, scratch_end_read);
+        end_access_done = 1'b1;
+      end
+    join_none
   endtask
 
   // Check the first cycle each port can take a transfer after reset
@@ -200,16 +221,19 @@ class fhd_test_reset_traffic extends fhd_directed_base;
     int stale = 0;
     bit key_offered;
     bit cmd_offered;
+    bit axil_offered;
     @(posedge env.sys.clk);
     released = env.sys.cycle;
     if (!wait_sweep) return;
+    access_at_sweep_end();
 
     // Watch every port until both streams have taken a transfer
     while ((key_cycle == 0 || cmd_cycle == 0) && env.sys.cycle - released < SweepRows + 2000) begin
       if (env.res.res_valid) stale++;
       if (key_cycle == 0 && env.key.key_ready) begin
-        key_cycle   = env.sys.cycle;
+        key_cycle = env.sys.cycle;
         key_offered = env.key.key_valid;
+        axil_offered = env.axil.awvalid && env.axil.wvalid && env.axil.arvalid;
       end
       if (cmd_cycle == 0 && env.cmd.tready) begin
         cmd_cycle   = env.sys.cycle;
@@ -228,6 +252,14 @@ class fhd_test_reset_traffic extends fhd_directed_base;
     check(cmd_cycle - released >= SweepRows && cmd_cycle - released <= SweepRows + 16, $sformatf(
           "first s_cmd_tready %0d cycles after reset", cmd_cycle - released));
     check(key_offered && cmd_offered, "key or command not offered in the first ready cycle");
+    check(axil_offered, "AXI4-Lite write and read not presented in the first cycle after the sweep");
+    while (!end_access_done && env.sys.cycle - key_cycle < 100) @(posedge env.sys.clk);
+    check(end_access_done && scratch_end_read == scratch_end, $sformatf(
+          "SCRATCH write and read in the first cycle after the sweep: read %0h, wrote %0h",
+          scratch_end_read,
+          scratch_end
+          ));
+    scratch_written = scratch_end;
     check(stale == 0, $sformatf("%0d results after reset before the first key", stale));
     check(read_done != 0 && read_done - released <= 12, $sformatf(
           "register read held over reset done %0d cycles after release", read_done - released));
