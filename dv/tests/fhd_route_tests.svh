@@ -6,6 +6,12 @@
 `include "dv/tests/fhd_route_alloc.svh"
 `include "dv/tests/fhd_route_churn.svh"
 `include "dv/tests/fhd_route_latency.svh"
+`include "dv/tests/fhd_route_step.svh"
+`include "dv/tests/fhd_route_slash48.svh"
+`include "dv/tests/fhd_route_exhaustive_v6.svh"
+`include "dv/tests/fhd_route_wide.svh"
+`include "dv/tests/fhd_result_order.svh"
+`include "dv/tests/fhd_alloc_reserve.svh"
 
 function automatic fhd_test_base fhd_route_tests_create(string name);
   case (name)
@@ -27,6 +33,30 @@ function automatic fhd_test_base fhd_route_tests_create(string name);
     end
     "route_latency": begin
       fhd_route_latency test = new();
+      return test;
+    end
+    "route_slash48": begin
+      fhd_route_slash48 test = new();
+      return test;
+    end
+    "route_exhaustive_v6": begin
+      fhd_route_exhaustive_v6 test = new();
+      return test;
+    end
+    "route_wide_array": begin
+      fhd_route_wide_array test = new();
+      return test;
+    end
+    "result_order": begin
+      fhd_result_order test = new();
+      return test;
+    end
+    "alloc_reserve_refill": begin
+      fhd_alloc_reserve_refill test = new();
+      return test;
+    end
+    "alloc_check_first": begin
+      fhd_alloc_check_first test = new();
       return test;
     end
     default: return null;
