@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity
+.PHONY: all lint elab test tb clean synth capacity planted
 
 all: lint elab test
 
@@ -75,3 +75,7 @@ capacity: tb
 	  echo "$$name: $${line:-no closing line}"; \
 	  echo "$$line" | grep -q ' 0 failed' || failed=1; \
 	done; exit $$failed
+
+# Deliberate test bugs for the result-order check, each built in its own copy, outside CI
+planted:
+	JOBS=$(JOBS) dv/planted/run_planted.sh $(BUILD)
