@@ -58,8 +58,8 @@ class fhd_alloc_reserve_refill extends fhd_route_step_base;
       trim();
       read_free(pool, remaining);
     end
-    progress($sformatf("pool %0d full after %0d fill routes, POOL_FREE%s", pool, filled,
-                       pool_text()));
+    progress($sformatf("pool %0d full after %0d fill routes, POOL_FREE%s", pool, filled, pool_text()
+             ));
   endtask
 
   task start();
@@ -79,8 +79,8 @@ class fhd_alloc_reserve_refill extends fhd_route_step_base;
     build_array(2, 3);
     build_array(3, 4);
     fill();
-    check(free_words[pool] == 0, $sformatf("POOL_FREE[%0d] reads %0d after the fill", pool,
-                                           free_words[pool]));
+    check(free_words[pool] == 0, $sformatf(
+          "POOL_FREE[%0d] reads %0d after the fill", pool, free_words[pool]));
 
     // One more one-node array is refused and changes nothing
     insert(vrf, 1'b1, deep(63, 0, 0, 0), 60, 'h5_0000, StatusNoSpace);
@@ -95,8 +95,13 @@ class fhd_alloc_reserve_refill extends fhd_route_step_base;
     insert(vrf, 1'b1, deep(0, 2, 0, 3), 60, 'h5_0001, StatusNoSpace);
     progress("delete 5 to 4 again, which needs the refilled class-4 reserve");
     remove(vrf, 1'b1, deep(0, 1, 0, 4), 60);
-    progress($sformatf("second delete took %0d cycles, limit %0d", env.update_time(
-             env.last_command()), update_limit));
+    progress($sformatf(
+             "second delete took %0d cycles, limit %0d",
+             env.update_time(
+                 env.last_command()
+             ),
+             update_limit
+             ));
     finish_steps();
   endtask
 endclass
@@ -107,7 +112,31 @@ endclass
 class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
   int wide_level8 = 10;
   int leftover_sizes[$] = '{
-      44, 36, 36, 29, 29, 24, 24, 20, 20, 17, 17, 14, 14, 12, 12, 10, 10, 9, 8, 7, 6, 5, 4, 3, 2
+      44,
+      36,
+      36,
+      29,
+      29,
+      24,
+      24,
+      20,
+      20,
+      17,
+      17,
+      14,
+      14,
+      12,
+      12,
+      10,
+      10,
+      9,
+      8,
+      7,
+      6,
+      5,
+      4,
+      3,
+      2
   };
   bit [127:0] spare;
   int spare_filled;
@@ -127,7 +156,8 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
 
   // Level-8 node b of level-7 node 0 with the given number of level-9 children
   task build_node_array(int b, int size);
-    for (int c = 0; c < size; c++) insert(vrf, 1'b1, node9(region, 0, b, c), 54, 'h6_0000 | c, StatusOk);
+    for (int c = 0; c < size; c++)
+      insert(vrf, 1'b1, node9(region, 0, b, c), 54, 'h6_0000 | c, StatusOk);
   endtask
 
   // Level-9 nodes under fresh level-8 nodes of a second /36, one pool-9 word each
@@ -139,9 +169,9 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
     while (remaining > 0) begin
       for (int i = 0; i < remaining; i++) begin
         throttle(4);
-        env.route_insert(vrf, 1'b1, with_junk(1'b1, node9(spare, spare_filled / 64, spare_filled % 64,
-                                                          0), 54), 54, 'h7_0000 | spare_filled,
-                         StatusOk);
+        env.route_insert(vrf, 1'b1, with_junk(
+                         1'b1, node9(spare, spare_filled / 64, spare_filled % 64, 0), 54), 54,
+                         'h7_0000 | spare_filled, StatusOk);
         spare_filled++;
       end
       wait_commands();
@@ -157,7 +187,7 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
   endtask
 
   task run();
-    int before[PoolCount];
+    int free_start[PoolCount];
     int after_refusal[PoolCount];
     start();
     spare = region ^ (128'h1 << 92);
@@ -172,19 +202,26 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
     // Pool 10 full, pool 9 down to 66 words in its never-used region
     fill();
     fill_pool9(66);
-    read_all(before);
-    check(before[10] == 0 && before[9] == 66, $sformatf(
-          "POOL_FREE[9] %0d and POOL_FREE[10] %0d before the refused insert", before[9], before[10]));
+    read_all(free_start);
+    check(free_start[10] == 0 && free_start[9] == 66, $sformatf(
+          "POOL_FREE[9] %0d and POOL_FREE[10] %0d before the refused insert",
+          free_start[9],
+          free_start[10]
+          ));
 
     // An insert that needs a one-node array in pool 9 and then one in pool 10
     flood_probes();
-    progress($sformatf("insert needing pool 9 and then the full pool 10, POOL_FREE%s", pool_text()));
+    progress($sformatf("insert needing pool 9 and then the full pool 10, POOL_FREE%s", pool_text()
+             ));
     insert(vrf, 1'b1, deep(63, 1, 0, 0), 60, 'h8_0000, StatusNoSpace);
     read_all(after_refusal);
     for (int p = 0; p < PoolCount; p++)
-      check(after_refusal[p] == before[p], $sformatf(
-            "POOL_FREE[%0d] reads %0d after the refused insert, %0d before", p, after_refusal[p],
-            before[p]));
+      check(after_refusal[p] == free_start[p], $sformatf(
+            "POOL_FREE[%0d] reads %0d after the refused insert, %0d before",
+            p,
+            after_refusal[p],
+            free_start[p]
+            ));
 
     // The 53-node array grows to 54 and takes a 66-word block
     progress("level-8 node grows from 53 to 54 children");

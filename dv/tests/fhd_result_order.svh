@@ -38,8 +38,8 @@ class fhd_result_order extends fhd_route_base;
     v4_addr = {96'h0, 32'($urandom())};
     cover_addr = v4_addr ^ 128'h0080_0000;
     v6_addr = fhd_key_gen::random_addr();
-    progress($sformatf("VRF %0d, %0d rounds of 13 updates on two IPv4 and one IPv6 address",
-                       vrf, rounds));
+    progress($sformatf(
+             "VRF %0d, %0d rounds of 13 updates on two IPv4 and one IPv6 address", vrf, rounds));
 
     // Routes that the updates below change the results of
     env.route_insert(vrf, 1'b0, v4_addr, 0, 'h1_0000, StatusOk);

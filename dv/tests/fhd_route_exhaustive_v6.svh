@@ -83,7 +83,7 @@ class fhd_route_exhaustive_v6 extends fhd_route_base;
     int insert_share = (live_count < target_routes) ? 60 : 30;
     env.model.live_routes(live);
     for (int i = live.size() - 1; i >= 0; i--)
-    if (!live[i].v6 || live[i].vrf != vrf) live.delete(i);
+      if (!live[i].v6 || live[i].vrf != vrf) live.delete(i);
     pick_prefix(addr, length);
     if (pick < insert_share || live.size() == 0) begin
       env.route_insert(vrf, 1'b1, addr, length, $urandom_range((1 << 20) - 1));

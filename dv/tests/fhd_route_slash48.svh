@@ -174,8 +174,7 @@ class fhd_route_slash48 extends fhd_route_step_base;
   task run();
     vrf = 300 + $urandom_range(99);
     region = fhd_key_gen::random_addr();
-    progress($sformatf("VRF %0d, region %032h/36", vrf, region & fhd_model::prefix_mask(1'b1, 36)
-             ));
+    progress($sformatf("VRF %0d, region %032h/36", vrf, region & fhd_model::prefix_mask(1'b1, 36)));
 
     // Decoys: the same bits in IPv4 and in the next VRF
     env.route_insert(vrf, 1'b0, region >> 96, 24, 'hf0024, StatusOk);

@@ -47,8 +47,7 @@ class fhd_route_step_base extends fhd_route_base;
 
   // Pools after release and the occupancy counts, while lookups go on
   task compare_model();
-    while (env.scoreboard.presented.size() > 0 &&
-           env.sys.cycle - env.scoreboard.presented[$] < 64)
+    while (env.scoreboard.presented.size() > 0 && env.sys.cycle - env.scoreboard.presented[$] < 64)
       @(posedge env.sys.clk);
     scan_no_space();
     env.check_pools(free_words);
@@ -62,8 +61,8 @@ class fhd_route_step_base extends fhd_route_base;
     int index;
     int taken;
     case (opcode)
-      OpRouteInsert: env.route_insert(vrf, v6, with_junk(v6, addr, length), length, next_hop,
-                                      expect_status);
+      OpRouteInsert:
+      env.route_insert(vrf, v6, with_junk(v6, addr, length), length, next_hop, expect_status);
       OpRouteReplace:
       env.route_replace(vrf, v6, with_junk(v6, addr, length), length, next_hop, expect_status);
       default: env.route_delete(vrf, v6, with_junk(v6, addr, length), length, expect_status);

@@ -25,7 +25,9 @@ class fhd_route_wide_array extends fhd_route_step_base;
     env.model.live_routes(live);
     foreach (live[i])
     if (live[i].v6 && live[i].vrf == vrf && live[i].length >= 42 && live[i].length <= 48 &&
-        (live[i].prefix & fhd_model::prefix_mask(1'b1, 42)) == node)
+        (live[i].prefix & fhd_model::prefix_mask(
+            1'b1, 42
+        )) == node)
       count++;
     return count;
   endfunction
@@ -64,8 +66,7 @@ class fhd_route_wide_array extends fhd_route_step_base;
     // Keys at the edges of every prefix, flooded from the start
     for (int l = 0; l < 6; l++)
       for (int v = 0; v < (1 << l); v++) add_prefix_keys(vrf, 1'b1, internal(l, v), 42 + l);
-    for (int child = 0; child < 64; child++)
-      add_prefix_keys(vrf, 1'b1, slash48(node, child), 48);
+    for (int child = 0; child < 64; child++) add_prefix_keys(vrf, 1'b1, slash48(node, child), 48);
     flood_probes();
 
     // 63 internal prefixes and 64 /48s in a random order
