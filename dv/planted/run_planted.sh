@@ -32,8 +32,8 @@ EOF
     continue
   fi
 
-  # Build and run; a build error is reported, never counted as caught
-  if ! make -s -C "$copy" tb BUILD=build JOBS="$jobs" > "$log" 2>&1; then
+  # Build without the bound checkers and run; a build error is reported, never counted as caught
+  if ! make -s -C "$copy" tb BUILD=build JOBS="$jobs" CHK_FILES= > "$log" 2>&1; then
     echo "MISSED $id: the copy does not build, log $log"
     missed=$((missed + 1))
     continue

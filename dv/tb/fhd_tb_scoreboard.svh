@@ -16,7 +16,7 @@ typedef struct {
 } result_record;
 
 // States kept below the floor to name the one a failing result reverted to
-localparam int KeptBelowFloor = 8;
+localparam int KeptBelowFloor = 32;
 localparam int PruneStep = 16;
 
 class fhd_scoreboard;
