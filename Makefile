@@ -78,4 +78,4 @@ capacity: tb
 
 # Deliberate test bugs for the result-order check, each built in its own copy, outside CI
 planted:
-	JOBS=$(JOBS) dv/planted/run_planted.sh $(BUILD)
+	JOBS=$(JOBS) dv/planted/run_planted.sh $(BUILD) $(PLANTED)

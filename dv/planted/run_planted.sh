@@ -2,6 +2,7 @@
 # Build each deliberate test bug of dv/planted/planted.tsv in its own copy and run its test
 set -u
 build=$(realpath -m "${1:-build}")/planted
+only=${2:-}
 table=dv/planted/planted.tsv
 jobs=${JOBS:-2}
 caught=0
@@ -10,6 +11,7 @@ mkdir -p "$build"
 
 while IFS=$'\t' read -r id file old new test seed effect; do
   case "$id" in '' | \#*) continue ;; esac
+  if [ -n "$only" ] && [ "$id" != "$only" ]; then continue; fi
   copy=$build/$id
   log=$build/$id.log
   echo "planted: $id in $file, test $test seed $seed"

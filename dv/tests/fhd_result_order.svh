@@ -1,11 +1,12 @@
 // Results in order across back-to-back updates of one address
 
 class fhd_result_order extends fhd_route_base;
-  int rounds = 40;
+  int rounds = 30;
   int vrf;
   bit [127:0] v4_addr;
   bit [127:0] cover_addr;
   bit [127:0] v6_addr;
+  bit [127:0] host_addr;
 
   function new(string name = "result_order");
     super.new(name);
@@ -16,6 +17,7 @@ class fhd_result_order extends fhd_route_base;
     repeat (5) keys.push_back(make_key(vrf, 1'b0, v4_addr));
     repeat (3) keys.push_back(make_key(vrf, 1'b0, cover_addr));
     repeat (5) keys.push_back(make_key(vrf, 1'b1, v6_addr));
+    repeat (5) keys.push_back(make_key(vrf, 1'b1, host_addr));
     keys.push_back(make_key(vrf, 1'b0, v4_addr ^ 128'h80));
     keys.push_back(make_key(vrf, 1'b1, v6_addr ^ (128'h1 << 70)));
   endfunction
@@ -38,8 +40,9 @@ class fhd_result_order extends fhd_route_base;
     v4_addr = {96'h0, 32'($urandom())};
     cover_addr = v4_addr ^ 128'h0080_0000;
     v6_addr = fhd_key_gen::random_addr();
+    host_addr = v6_addr ^ (128'h1 << 120);
     progress($sformatf(
-             "VRF %0d, %0d rounds of 13 updates on two IPv4 and one IPv6 address", vrf, rounds));
+             "VRF %0d, %0d rounds of 19 updates on two IPv4 and two IPv6 addresses", vrf, rounds));
 
     // Routes that the updates below change the results of
     env.route_insert(vrf, 1'b0, v4_addr, 0, 'h1_0000, StatusOk);
@@ -52,8 +55,17 @@ class fhd_result_order extends fhd_route_base;
     start_flood(keys);
     env.cycles(100);
 
-    // A covering insert then a /0 replace, array growth and shrinking, host routes on top
+    // A covering insert or a host insert then a /0 replace, array growth and shrinking, host
+    // routes on top
     for (int round = 0; round < rounds; round++) begin
+      throttle(3);
+      env.host_insert(vrf, host_addr, hop++, StatusOk);
+      queue_route(OpRouteReplace, 1'b1, host_addr, 0, hop++);
+      throttle(3);
+      env.host_delete(vrf, host_addr, StatusOk);
+      queue_route(OpRouteInsert, 1'b1, host_addr, 3, hop++);
+      queue_route(OpRouteReplace, 1'b1, host_addr, 0, hop++);
+      queue_route(OpRouteDelete, 1'b1, host_addr, 3, 0);
       queue_route(OpRouteReplace, 1'b0, v4_addr, 24, hop++);
       queue_route(OpRouteInsert, 1'b0, cover_addr, 8, hop++);
       queue_route(OpRouteReplace, 1'b0, cover_addr, 0, hop++);
