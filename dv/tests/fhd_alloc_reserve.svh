@@ -37,6 +37,16 @@ class fhd_alloc_reserve_refill extends fhd_route_step_base;
     end
   endtask
 
+  // Fresh level-8 node i of the fill, eight to a level-7 node and 512 to a level-6 node, so that
+  // no parent array grows past 64 entries
+  function bit [127:0] fill_addr(bit [127:0] base, int i, int level6);
+    bit [127:0] addr = base;
+    addr[97:92] = base[97:92] ^ 6'(level6 + i / 512);
+    addr[91:86] = 6'((i / 8) % 64);
+    addr[85:80] = 6'(i % 8);
+    return addr;
+  endfunction
+
   // One-node child arrays under fresh level-8 nodes until the pool has no free word, so pools 9
   // and 10 take one word per route from the never-used region and free nothing
   task fill();
@@ -45,11 +55,9 @@ class fhd_alloc_reserve_refill extends fhd_route_step_base;
     progress($sformatf("filling pool %0d with one-node arrays, %0d words free", pool, remaining));
     while (remaining > 0) begin
       for (int i = 0; i < remaining; i++) begin
-        int a = 1 + filled / 64;
-        int b = filled % 64;
         throttle(4);
-        env.route_insert(vrf, 1'b1, with_junk(1'b1, deep(a, b, 0, 0), 60), 60, 'h4_0000 | filled,
-                         StatusOk);
+        env.route_insert(vrf, 1'b1, with_junk(1'b1, fill_addr(region, filled, 1), 60), 60,
+                         'h4_0000 | filled, StatusOk);
         filled++;
         if (filled % 500 == 0) progress($sformatf("%0d fill routes", filled));
       end
@@ -60,12 +68,6 @@ class fhd_alloc_reserve_refill extends fhd_route_step_base;
     end
     progress($sformatf("pool %0d full after %0d fill routes, POOL_FREE%s", pool, filled, pool_text()
              ));
-  endtask
-
-  task start();
-    vrf = 900 + $urandom_range(99);
-    region = fhd_key_gen::random_addr() & fhd_model::prefix_mask(1'b1, 36);
-    progress($sformatf("VRF %0d, region %032h/36", vrf, region));
   endtask
 
   task run();
@@ -160,7 +162,7 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
       insert(vrf, 1'b1, node9(region, 0, b, c), 54, 'h6_0000 | c, StatusOk);
   endtask
 
-  // Level-9 nodes under fresh level-8 nodes of a second /36, one pool-9 word each
+  // Level-9 nodes under fresh level-8 nodes of a second /30, one pool-9 word each
   task fill_pool9(int keep);
     int remaining;
     read_free(9, remaining);
@@ -169,8 +171,7 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
     while (remaining > 0) begin
       for (int i = 0; i < remaining; i++) begin
         throttle(4);
-        env.route_insert(vrf, 1'b1, with_junk(
-                         1'b1, node9(spare, spare_filled / 64, spare_filled % 64, 0), 54), 54,
+        env.route_insert(vrf, 1'b1, with_junk(1'b1, fill_addr(spare, spare_filled, 0), 54), 54,
                          'h7_0000 | spare_filled, StatusOk);
         spare_filled++;
       end
@@ -190,7 +191,7 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
     int free_start[PoolCount];
     int after_refusal[PoolCount];
     start();
-    spare = region ^ (128'h1 << 92);
+    spare = region ^ (128'h1 << 98);
 
     // A 53-node array in pool 9 leaves one block of classes 1 to 9 and 53, and two of each
     // class from 11 to 43, on the free lists. Arrays at the smallest size of each class then
