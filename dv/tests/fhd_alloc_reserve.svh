@@ -70,6 +70,12 @@ class fhd_alloc_reserve_refill extends fhd_route_step_base;
              ));
   endtask
 
+  task start();
+    vrf = 900 + $urandom_range(99);
+    region = fhd_key_gen::random_addr() & fhd_model::prefix_mask(1'b1, 36);
+    progress($sformatf("VRF %0d, region %032h/36", vrf, region));
+  endtask
+
   task run();
     int free_before;
     start();
