@@ -393,6 +393,7 @@ class fhd_test_capacity extends fhd_test_base;
     // Let deferred frees be released
     env.cycles(256);
     read_pools(free_words);
+    foreach (free_words[p]) if (free_words[p] < lowest_free[p]) lowest_free[p] = free_words[p];
     env.expect_register(RegRoutesV4, stored[0], "ROUTES_V4");
     env.expect_register(RegRoutesV6, stored[1], "ROUTES_V6");
 
