@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity
+.PHONY: all lint elab test tb clean synth capacity planted
 
 all: lint elab test
 
@@ -58,9 +58,10 @@ synth:
 	  FHD_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) synth
 	scripts/synth_report.sh $(SYN_WORK)
 
-# Route capacity runs outside CI, scale in percent of the rated tables
+# Route capacity runs outside CI, scale in percent of the rated tables. capacity_full loads the
+# whole rated table in prefix order, capacity_churn loads 90 percent in random order and churns it.
 CAPACITY_SCALE ?= 100
-CAPACITY_TESTS := capacity capacity_full capacity_churn
+CAPACITY_TESTS ?= capacity_full capacity_churn
 
 capacity: tb
 	@mkdir -p $(BUILD)/capacity
@@ -75,3 +76,7 @@ capacity: tb
 	  echo "$$name: $${line:-no closing line}"; \
 	  echo "$$line" | grep -q ' 0 failed' || failed=1; \
 	done; exit $$failed
+
+# Deliberate test bugs for the result-order check, each built in its own copy, outside CI
+planted:
+	JOBS=$(JOBS) dv/planted/run_planted.sh $(BUILD) $(PLANTED)

@@ -84,6 +84,8 @@ localparam int ResultPool = 11;
 localparam int TrieKeyBits = 66;
 localparam int TrieStride = 6;
 localparam int TrieLevels = 11;
+localparam int Slash48Length = 48;
+localparam int Slash48Level = 7;
 
 class fhd_model;
   // Versioned tables, version n is the state after command n
@@ -515,8 +517,10 @@ class fhd_model;
     return v6 ? length : length + 5;
   endfunction
 
+  // A /48 sits in the /48 bitmap of its level-7 node, never in level 8
   static function int trie_level(bit v6, int length);
     int t = trie_length(v6, length);
+    if (v6 && length == Slash48Length) return Slash48Level;
     return (t >= TrieKeyBits) ? TrieLevels - 1 : t / TrieStride;
   endfunction
 
@@ -631,5 +635,18 @@ class fhd_model;
       foreach (routes[key][i]) if (routes[key][i].died > oldest) kept.push_back(routes[key][i]);
       routes[key] = kept;
     end
+  endfunction
+
+  // Drop every entry that died at or before a version no lookup can still see
+  function void prune(int oldest);
+    rule_entry kept_rules[$];
+    prune_routes(oldest);
+    foreach (hosts[vrf]) begin
+      host_entry kept[$];
+      foreach (hosts[vrf][i]) if (hosts[vrf][i].died > oldest) kept.push_back(hosts[vrf][i]);
+      hosts[vrf] = kept;
+    end
+    foreach (rules[i]) if (rules[i].died > oldest) kept_rules.push_back(rules[i]);
+    rules = kept_rules;
   endfunction
 endclass
