@@ -220,7 +220,9 @@ class fhd_alloc_check_first extends fhd_alloc_reserve_refill;
     flood_probes();
     progress($sformatf("insert needing pool 9 and then the full pool 10, POOL_FREE%s", pool_text()
              ));
-    insert(vrf, 1'b1, deep(63, 1, 0, 0), 60, 'h8_0000, StatusNoSpace);
+    // Leave out the refused insert with +no_refusal, to show that the pool can grant the block
+    if (!$test$plusargs("no_refusal"))
+      insert(vrf, 1'b1, deep(63, 1, 0, 0), 60, 'h8_0000, StatusNoSpace);
     read_all(after_refusal);
     for (int p = 0; p < PoolCount; p++)
       check(after_refusal[p] == free_start[p], $sformatf(
