@@ -44,9 +44,10 @@ EOF
     +verilator+rand+reset+2 +ram_seed="$seed" >> "$log" 2>&1
   differs=$(grep -c 'ERROR result differs' "$log")
   below=$(sed -n 's/^Order: .*, \([0-9]*\) results below it$/\1/p' "$log" | tail -n 1)
+  older=$(sed -n 's/^Order: .*, \([0-9]*\) older than the last completion, .*$/\1/p' "$log" | tail -n 1)
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ "$differs" -gt 0 ]; then
-    echo "CAUGHT $id: results differ, ${below:-no count of} results below the floor (${summary:-no summary line}), log $log"
+    echo "CAUGHT $id: results differ, ${below:-no count of} below the floor, ${older:-no count of} older than a completion seen before the key (${summary:-no summary line}), log $log"
     caught=$((caught + 1))
   else
     echo "MISSED $id: no result differs (${summary:-no summary line}), log $log"

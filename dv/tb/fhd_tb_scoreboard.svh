@@ -45,6 +45,7 @@ class fhd_scoreboard;
   longint floor_accepted;
   bit [7:0] floor_tag;
   int below_floor;
+  int below_completion;
 
   // Model history: pruned up to pruned_at, kept from history_from for a test that reads it
   int pruned_at;
@@ -320,13 +321,14 @@ class fhd_scoreboard;
       end
     end
 
-    // Look for a state below the floor that the result shows, while the history still holds it
-    for (int at = start - 1; at >= record.lower && at >= pruned_at && reverted < 0; at--) begin
+    // Look for an older state that the result shows, while the history still holds it
+    for (int at = start - 1; at >= pruned_at && reverted < 0; at--) begin
       bit [7:0] older_actions[$];
       if (result_matches(record.result, model.lookup(record.key, at, older_actions), older_actions))
         reverted = at;
     end
-    if (reverted >= 0) below_floor++;
+    if (reverted >= record.lower) below_floor++;
+    else if (reverted >= 0) below_completion++;
     fail($sformatf(
          "result differs: key %s accepted in cycle %0d, states %0d to %0d, floor %0d\n  expected %s\n  seen     %s",
          key_string(
@@ -345,7 +347,7 @@ class fhd_scoreboard;
          ));
     if (record.upper > start)
       $display("  expected at state %0d: %s", record.upper, result_string(expected));
-    if (reverted >= 0)
+    if (reverted >= record.lower)
       $display(
           "  matches state %0d, below the floor %0d set by the result of tag %02h accepted in cycle %0d",
           reverted,
@@ -353,6 +355,8 @@ class fhd_scoreboard;
           floor_tag,
           floor_accepted
       );
+    else if (reverted >= 0)
+      $display("  matches state %0d, older than the last completion before the key", reverted);
   endfunction
 
   // Oldest state a result in flight or to come can be checked against
@@ -403,7 +407,9 @@ class fhd_scoreboard;
       $display("Results: %0d route hits, %0d host hits, %0d ACL hits", route_hits, host_hits,
                acl_hits);
       $display("Latency: min %0d, max %0d cycles", latency_min, latency_max);
-      $display("Order: floor at state %0d, %0d results below it", floor, below_floor);
+      $display(
+          "Order: floor at state %0d, %0d older than the last completion, %0d results below it",
+          floor, below_completion, below_floor);
     end
     if (commands.size() > 0 || completed > 0) begin
       string text = "";
