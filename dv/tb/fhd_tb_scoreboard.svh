@@ -345,18 +345,21 @@ class fhd_scoreboard;
              record.result
          )
          ));
-    if (record.upper > start)
-      $display("  expected at state %0d: %s", record.upper, result_string(expected));
-    if (reverted >= record.lower)
-      $display(
-          "  matches state %0d, below the floor %0d set by the result of tag %02h accepted in cycle %0d",
-          reverted,
-          floor,
-          floor_tag,
-          floor_accepted
-      );
-    else if (reverted >= 0)
-      $display("  matches state %0d, older than the last completion before the key", reverted);
+    // Print the detail only with the error line it belongs to
+    if (shown <= show_limit) begin
+      if (record.upper > start)
+        $display("  expected at state %0d: %s", record.upper, result_string(expected));
+      if (reverted >= record.lower)
+        $display(
+            "  matches state %0d, below the floor %0d set by the result of tag %02h accepted in cycle %0d",
+            reverted,
+            floor,
+            floor_tag,
+            floor_accepted
+        );
+      else if (reverted >= 0)
+        $display("  matches state %0d, older than the last completion before the key", reverted);
+    end
   endfunction
 
   // Oldest state a result in flight or to come can be checked against
