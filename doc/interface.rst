@@ -618,14 +618,14 @@ Node and result memory is handed out in blocks by size class, and POOL_FREE repo
      - 2,048
    * - 1 to 10
      - Trie levels 1 to 10
-     - 4,096, 3,072, 6,144, 45,056, 6,144, 5,120, 6,144, 36,864, 6,144, 4,096
+     - 5,823, 12,359, 23,096, 38,332, 15,268, 12,665, 12,409, 5,658, 5,337, 2,481
      - 352 each (classes 1 to 66)
-     - 3,744, 2,720, 5,792, 44,704, 5,792, 4,768, 5,792, 36,512, 5,792, 3,744
+     - 5,471, 12,007, 22,744, 37,980, 14,916, 12,313, 12,057, 5,306, 4,985, 2,129
    * - 11
      - Result memory
-     - 368,640
+     - 345,386
      - 663 (every class)
-     - 367,977
+     - 344,723
 
 The size classes are 1 to 9, 11, 13, 16, 19, 23, 28, 35, 43, 53, 66, 82, 102 and 127 words. An array of n entries takes the smallest class of at least n words.
 

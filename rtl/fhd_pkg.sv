@@ -174,10 +174,11 @@ package fhd_pkg;
   };
   localparam int unsigned RESULT_ROWS = 2048;
 `else
+  // Sized from the prefix-order high water of the rated table, plus reserve and working space
   localparam int unsigned LEVEL_ROWS[LEVELS] = '{
-      2048, 4096, 3072, 6144, 45056, 6144, 5120, 6144, 36864, 6144, 4096
+      2048, 5823, 12359, 23096, 38332, 15268, 12665, 12409, 5658, 5337, 2481
   };
-  localparam int unsigned RESULT_ROWS = 368640;
+  localparam int unsigned RESULT_ROWS = 345386;
 `endif
 
   // Result bank

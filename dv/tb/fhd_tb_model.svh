@@ -43,17 +43,17 @@ localparam int Forever = 32'h7fff_ffff;
 // Pool sizes and block size classes
 localparam int PoolWords[PoolCount] = '{
     2048,
-    4096,
-    3072,
-    6144,
-    45056,
-    6144,
-    5120,
-    6144,
-    36864,
-    6144,
-    4096,
-    368640
+    5823,
+    12359,
+    23096,
+    38332,
+    15268,
+    12665,
+    12409,
+    5658,
+    5337,
+    2481,
+    345386
 };
 localparam int ClassCount = 22;
 localparam int SizeClasses[ClassCount] = '{

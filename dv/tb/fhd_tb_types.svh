@@ -79,7 +79,7 @@ localparam int IrqStash = 2;
 
 // Free words per pool right after reset: size less the delete reserve
 localparam int PoolResetFree[PoolCount] = '{
-    2048, 3744, 2720, 5792, 44704, 5792, 4768, 5792, 36512, 5792, 3744, 367977
+    2048, 5471, 12007, 22744, 37980, 14916, 12313, 12057, 5306, 4985, 2129, 344723
 };
 
 

@@ -231,20 +231,6 @@ class fhd_test_regs_header extends fhd_cuckoo_base;
 
   // Read reset values
   task check_reset_values();
-    int pool_reset[12] = '{
-        2048,
-        3744,
-        2720,
-        5792,
-        44704,
-        5792,
-        4768,
-        5792,
-        36512,
-        5792,
-        3744,
-        367977
-    };
     for (int i = 0; i < fhd_dpi_register_count(); i++) begin
       bit [31:0] data;
       bit [31:0] expected = '0;
@@ -271,8 +257,8 @@ class fhd_test_regs_header extends fhd_cuckoo_base;
     for (int p = 0; p < fhd_dpi_pools(); p++) begin
       bit [31:0] data;
       env.axil_read(12'(fhd_dpi_pool_free_address(p)), data);
-      check(data == pool_reset[p], $sformatf(
-            "POOL_FREE[%0d] reads %0d after reset, expected %0d", p, data, pool_reset[p]));
+      check(data == PoolResetFree[p], $sformatf(
+            "POOL_FREE[%0d] reads %0d after reset, expected %0d", p, data, PoolResetFree[p]));
     end
   endtask
 
