@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity
+.PHONY: all lint elab test tb clean synth pnr gate capacity
 
 all: lint elab test
 
@@ -49,14 +49,31 @@ test: tb
 clean:
 	rm -rf $(BUILD)
 
-# Synthesize the full-size design with the OpenROAD flow
+# Synthesize the full-size design with the OpenROAD flow (outside CI)
+NUM_CORES ?= $(JOBS)
 SYN_WORK := $(abspath $(BUILD))/syn
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) FHD_ROOT=$(CURDIR) \
+  FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(NUM_CORES)
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  FHD_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) synth
-	scripts/synth_report.sh $(SYN_WORK)
+	$(MAKE) -C $(SYN_WORK) $(FLOW_ARGS) FHD_REDUCED=0 WORK_HOME=$(SYN_WORK) synth
+	scripts/synth_report.sh $(SYN_WORK) fhd
+
+# Lay out the reduced-size build with the OpenROAD flow (outside CI)
+PNR_WORK := $(abspath $(BUILD))/pnr
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(MAKE) -C $(PNR_WORK) $(FLOW_ARGS) FHD_REDUCED=1 WORK_HOME=$(PNR_WORK) finish
+	scripts/pnr_report.sh $(PNR_WORK) fhd_reduced
+
+# Simulate the reduced synthesized netlist: smoke test and reset from X (outside CI)
+gate:
+	$(MAKE) -C dv/gate BUILD=$(abspath $(BUILD))/gate \
+	  NETLIST=$(PNR_WORK)/results/asap7/fhd_reduced/base/1_2_yosys.v JOBS=$(JOBS)
 
 # Route capacity runs outside CI, scale in percent of the rated tables
 CAPACITY_SCALE ?= 100

@@ -1,8 +1,8 @@
 # OpenROAD flow configuration for fhd_top on ASAP7
 FHD_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+FHD_REDUCED ?= 0
 
 export DESIGN_NAME = fhd_top
-export DESIGN_NICKNAME = fhd
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(FHD_ROOT)/,$(shell cat $(FHD_ROOT)/rtl/fhd.f))
@@ -11,6 +11,9 @@ export SDC_FILE = $(FHD_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+
+# Map each module on its own, because mapping the flattened design did not finish in over an hour
+export SYNTH_HIERARCHICAL = 1
 
 # SRAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
@@ -26,8 +29,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Reduced-size build for layout, full size for synthesis alone
+ifeq ($(FHD_REDUCED),1)
+export DESIGN_NICKNAME = fhd_reduced
+export VERILOG_DEFINES = -D FHD_REDUCED
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+else
+export DESIGN_NICKNAME = fhd
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
-
-# Map each module on its own, because mapping the flattened design did not finish in over an hour
-export SYNTH_HIERARCHICAL = 1
+endif

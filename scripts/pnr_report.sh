@@ -1,0 +1,131 @@
+#!/usr/bin/env bash
+# Layout sign-off figures of the reduced-size build
+set -euo pipefail
+work=$1
+nickname=${2:-fhd_reduced}
+results=$work/results/asap7/$nickname/base
+reports=$work/reports/asap7/$nickname/base
+logs=$work/logs/asap7/$nickname/base
+report=$work/pnr_report.txt
+root=$(cd "$(dirname "$0")/.." && pwd)
+failed=0
+
+fail() {
+  echo "pnr: $*"
+  failed=1
+}
+
+# Check the flow's outputs
+for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef" \
+  "$reports/5_route_drc.rpt" "$logs/5_2_route.log" "$reports/6_finish.rpt"; do
+  [ -f "$file" ] || { echo "pnr: missing $file"; exit 1; }
+done
+
+# Count router DRC violations
+echo "pnr: reading $reports/5_route_drc.rpt"
+drc=$(grep -c 'violation type' "$reports/5_route_drc.rpt" || true)
+last_iteration=$(grep -E 'Number of violations = [0-9]+' "$logs/5_2_route.log" | tail -n 1 |
+  sed -E 's/.*Number of violations = ([0-9]+).*/\1/')
+[ -n "$last_iteration" ] || fail "no violation count in 5_2_route.log"
+[ "$drc" = "${last_iteration:-x}" ] || fail "DRC report lists $drc, router log $last_iteration"
+
+# Time both corners and count unrouted nets on the final database
+lib_files() {
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" FHD_ROOT="$root" \
+    FHD_REDUCED=1 WORK_HOME="$work" "print-$1" | sed -n "s/^$1: //p"
+}
+wc_libs=$(lib_files WC_LIB_FILES)
+bc_libs=$(lib_files BC_LIB_FILES)
+[ -n "$wc_libs" ] && [ -n "$bc_libs" ] || { echo "pnr: no Liberty files for the corners"; exit 1; }
+
+cat > "$work/pnr_sta.tcl" <<TCL
+read_db $results/6_final.odb
+define_corners WC BC
+foreach lib {$wc_libs} { read_liberty -corner WC \$lib }
+foreach lib {$bc_libs} { read_liberty -corner BC \$lib }
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+set_propagated_clock [all_clocks]
+foreach corner {WC BC} {
+  foreach check {max min} {
+    set slack [sta::worst_slack_scene [sta::find_scene \$corner] \$check]
+    puts "slack \$corner \$check [format %.1f [expr {\$slack * 1e12}]]"
+  }
+}
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[\$net getSigType] ne "SIGNAL" || [llength [\$net getITerms]] + [llength [\$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[\$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts "nets \$signal_nets"
+puts "unrouted \$unrouted"
+puts "cells [llength [[ord::get_db_block] getInsts]]"
+TCL
+echo "pnr: timing 6_final.odb at WC and BC"
+openroad -no_splash -no_init -exit "$work/pnr_sta.tcl" > "$work/pnr_sta.log" 2>&1 ||
+  { tail -20 "$work/pnr_sta.log"; exit 1; }
+
+# Parse every summary line
+declare -A value
+while read -r line; do
+  case "$line" in
+    slack\ *\ m??\ *)
+      set -- $line
+      [[ $4 =~ ^-?[0-9]+\.[0-9]$ ]] || fail "unparsed line: $line"
+      value[$2_$3]=$4
+      ;;
+    nets\ * | unrouted\ * | cells\ *)
+      set -- $line
+      [[ $2 =~ ^[0-9]+$ ]] || fail "unparsed line: $line"
+      value[$1]=$2
+      ;;
+    *) ;;
+  esac
+done < <(grep -E '^(slack|nets|unrouted|cells) ' "$work/pnr_sta.log")
+for key in WC_max WC_min BC_max BC_min nets unrouted cells; do
+  [ -n "${value[$key]:-}" ] || fail "no $key figure in pnr_sta.log"
+done
+
+# Sum stage runtimes and take the peak memory
+runtime=0
+peak=0
+for log in "$logs"/[1-6]_*.log; do
+  while read -r line; do
+    [[ $line =~ Elapsed\ time:\ ([0-9:.]+)\[h:\]min:sec\..*Peak\ memory:\ ([0-9]+)KB ]] ||
+      { fail "unparsed line in $(basename "$log"): $line"; continue; }
+    seconds=$(awk -F: '{s = 0; for (i = 1; i <= NF; i++) s = s * 60 + $i; printf "%d", s}' \
+      <<< "${BASH_REMATCH[1]}")
+    runtime=$((runtime + seconds))
+    ((BASH_REMATCH[2] > peak)) && peak=${BASH_REMATCH[2]}
+  done < <(grep 'Elapsed time' "$log")
+done
+
+[ "$failed" = 0 ] || exit 1
+{
+  echo "cells after layout: ${value[cells]}"
+  echo "signal nets: ${value[nets]}, unrouted: ${value[unrouted]}"
+  echo "router DRC violations: $drc"
+  echo "worst setup slack WC (ps): ${value[WC_max]}"
+  echo "worst hold slack WC (ps): ${value[WC_min]}"
+  echo "worst setup slack BC (ps): ${value[BC_max]}"
+  echo "worst hold slack BC (ps): ${value[BC_min]}"
+  echo "flow runtime (s): $runtime"
+  echo "peak memory of a stage (MB): $((peak / 1024))"
+} | tee "$report"
+
+# Judge the layout
+verdict=0
+[ "${value[unrouted]}" = 0 ] || { echo "pnr: ${value[unrouted]} nets unrouted"; verdict=1; }
+[ "$drc" = 0 ] || { echo "pnr: $drc router DRC violations"; verdict=1; }
+for key in WC_max WC_min BC_max BC_min; do
+  awk -v slack="${value[$key]}" 'BEGIN { exit !(slack < 0) }' &&
+    { echo "pnr: negative slack at ${key/_/ }"; verdict=1; }
+done
+[ "$verdict" = 0 ] && echo "pnr: passed" || echo "pnr: failed"
+exit $verdict
