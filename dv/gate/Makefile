@@ -1,0 +1,68 @@
+# Gate-level simulation of the reduced synthesized netlist
+
+SHELL := /bin/bash
+ROOT := $(abspath ../..)
+BUILD ?= $(ROOT)/build/gate
+NETLIST ?= $(ROOT)/build/pnr/results/asap7/fhd_reduced/base/1_2_yosys.v
+JOBS ?= 2
+TEST ?= smoke
+SEED ?= 1
+STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MODELS := $(ROOT)/dv/gate/fakeram7_2048x39.v $(ROOT)/dv/gate/fakeram7_256x256.v
+
+VERILATOR_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+                   --x-initial unique -O2 -j $(JOBS) --timescale 1ns/1ps
+
+.PHONY: all reset smoke
+
+all: reset smoke
+
+$(NETLIST):
+	@echo "gate: no netlist at $(NETLIST), run make pnr first"
+	@exit 1
+
+# Reset from X in Icarus with the ASAP7 cell models
+$(BUILD)/reset.vvp: $(NETLIST) $(MODELS) fhd_gate_reset_tb.sv
+	@mkdir -p $(BUILD)
+	@echo "gate: compiling $(NETLIST) with the ASAP7 cell models in Icarus"
+	iverilog -g2012 -o $@ -s fhd_gate_reset_tb fhd_gate_reset_tb.sv $(MODELS) $(NETLIST) \
+	  $(wildcard $(STDCELL)/*RVT*.v) $(STDCELL)/empty.v > $(BUILD)/reset_build.log 2>&1 \
+	  || { tail -20 $(BUILD)/reset_build.log; exit 1; }
+	@! grep -E 'Port .* expects' $(BUILD)/reset_build.log
+
+reset: $(BUILD)/reset.vvp
+	@echo "gate: reset from X, log $(BUILD)/reset.log"
+	vvp -n $< > $(BUILD)/reset.log 2>&1 || { tail -20 $(BUILD)/reset.log; exit 1; }
+	@grep '^gate reset:' $(BUILD)/reset.log | tail -n 4
+	@grep -q '^gate reset: 1 passed, 0 failed' $(BUILD)/reset.log
+
+# Map the cells to logic from their Liberty functions for Verilator
+$(BUILD)/fhd_top_logic.v: $(NETLIST)
+	@mkdir -p $(BUILD)
+	@echo "gate: mapping the netlist cells to logic"
+	yosys -q -l $(BUILD)/map.log -p "\
+	  read_liberty -ignore_miss_func $(filter-out %FAKE.lib,$(wildcard $(LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)); \
+	  read_verilog -lib $(MODELS); \
+	  read_verilog $(NETLIST); \
+	  hierarchy -check -top fhd_top; \
+	  flatten; \
+	  opt_clean; \
+	  write_verilog -noattr $@"
+
+# Top-level smoke test through the class-based testbench
+$(BUILD)/tb/Vfhd_tb: $(BUILD)/fhd_top_logic.v $(MODELS)
+	@mkdir -p $(BUILD)/tb
+	@echo "gate: building the testbench around the netlist"
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) +define+FHD_REDUCED \
+	  $(BUILD)/fhd_top_logic.v $(MODELS) dv/tb/fhd_tb_pkg.sv dv/tb/fhd_tb.sv \
+	  +define+FHD_REGS_DPI dv/tests/fhd_regs_dpi.c -Idv/tb -Idv/tests --top-module fhd_tb \
+	  -Mdir $(BUILD)/tb -o Vfhd_tb > $(BUILD)/tb/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
+
+smoke: $(BUILD)/tb/Vfhd_tb
+	@echo "gate: test $(TEST), seed $(SEED), log $(BUILD)/$(TEST).log"
+	$< +test=$(TEST) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +ram_seed=$(SEED) > $(BUILD)/$(TEST).log 2>&1; echo "exit $$?" >> $(BUILD)/$(TEST).log
+	@tail -n 3 $(BUILD)/$(TEST).log
+	@grep -qE '^[0-9]+ passed, 0 failed' $(BUILD)/$(TEST).log && grep -qx 'exit 0' $(BUILD)/$(TEST).log
