@@ -1,40 +1,73 @@
 #!/usr/bin/env bash
-# Report cell count, macro count and slow-corner slack of the synthesized netlist
+# Cells, macros and slow-corner slack of the synthesized netlist
 set -euo pipefail
 work=$1
-base=$work/results/asap7/fhd/base
-netlist=$base/1_synth.v
-[ -f "$netlist" ] || netlist=$base/1_2_yosys.v
+nickname=${2:-fhd}
+base=$work/results/asap7/$nickname/base
+stat=$work/reports/asap7/$nickname/base/synth_stat.txt
+netlist=$base/1_2_yosys.v
 sdc=$base/1_synth.sdc
-[ -f "$netlist" ] || { echo "synth: no netlist at $netlist"; exit 1; }
-[ -f "$sdc" ] || sdc=syn/constraints.sdc
 platform=$FLOW_HOME/platforms/asap7
 report=$work/synth_report.txt
 
+for file in "$netlist" "$sdc" "$stat"; do
+  [ -f "$file" ] || { echo "synth: missing $file"; exit 1; }
+done
+
 # Time the netlist at the slow corner with OpenSTA
 cat > "$work/sta_wc.tcl" <<TCL
-foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib* $platform/lib/NLDM/fakeram7_2048x39.lib $platform/lib/NLDM/fakeram7_256x256.lib] {
+foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* \
+    $platform/lib/NLDM/fakeram7_2048x39.lib $platform/lib/NLDM/fakeram7_256x256.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist
 link_design fhd_top
 read_sdc $sdc
-report_checks -path_delay max -group_path_count 5 -format end
+
+# Leave out paths from rst_n, whose net reaches every register unbuffered before placement
+set_false_path -from [get_ports rst_n]
+
+report_checks -path_delay max -group_path_count 10 -format end
+report_checks -path_delay max -fields {fanout cap slew} -digits 1
 puts "worst setup slack (ps): [format %.0f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
 puts "total negative setup slack (ps): [format %.0f [expr {[sta::total_negative_slack_cmd max] * 1e12}]]"
 TCL
-echo "synth: timing the netlist at the slow corner"
+echo "synth: timing the netlist at the slow corner, data pins only"
 sta -no_splash -exit "$work/sta_wc.tcl" > "$work/sta_wc.log" 2>&1 || { tail -20 "$work/sta_wc.log"; exit 1; }
 
-stat=$work/reports/asap7/fhd/base/synth_stat.txt
-cells=$(sed -n '/=== design hierarchy ===/,$p' "$stat" | awk '$3 == "fhd_top" {print $1; exit}')
+# Read the hierarchy: cells per kept module, without its kept submodules
+hierarchy=$work/synth_hierarchy.txt
+sed -n '/=== design hierarchy ===/,$p' "$stat" | awk 'rows && /^$/ {exit} /^ +[0-9]+ / {rows = 1; print}' \
+  > "$hierarchy"
+[ -s "$hierarchy" ] || { echo "synth: no design hierarchy in $stat"; exit 1; }
+while read -r line; do
+  [[ $line =~ ^[0-9]+\ +[-0-9.E+]+\ +[^\ ]+$ ]] || { echo "synth: unparsed line: $line"; exit 1; }
+done < "$hierarchy"
+
+cells=$(awk '$3 == "fhd_top" {print $1; exit}' "$hierarchy")
 macros=$(grep -cE '^ *fakeram7_' "$netlist" || true)
 slack=$(grep 'worst setup slack' "$work/sta_wc.log" | awk '{print $NF}')
 tns=$(grep 'total negative setup slack' "$work/sta_wc.log" | awk '{print $NF}')
-[ -n "$cells" ] && [ -n "$slack" ] || { echo "synth: report incomplete"; exit 1; }
+[ -n "$cells" ] && [ -n "$slack" ] && [ -n "$tns" ] || { echo "synth: report incomplete"; exit 1; }
+
+# Sum each unit of fhd_top and the stash
+units=$(awk '$3 != "fhd_top" {
+    path = $3; sub(/^[^$]*\$/, "", path); split(path, part, ".");
+    total[part[2]] += $1
+  }
+  END {for (unit in total) printf "%d %s\n", total[unit], unit}' "$hierarchy" | sort -rn)
+stash=$(awk '$3 ~ /\$fhd_top\.u_acl\.u_stash($|\.)/ {sum += $1} END {print sum + 0}' "$hierarchy")
+largest=$(awk '$3 != "fhd_top" {print $1, $3}' "$hierarchy" | sort -rn | head -n 10)
+
 {
   echo "cells: $cells"
-  echo "macros: $macros"
-  echo "worst setup slack at the slow corner (ps): $slack"
+  echo "macros: $macros ($(grep -cE '^ *fakeram7_2048x39 ' "$netlist" || true) fakeram7_2048x39," \
+    "$(grep -cE '^ *fakeram7_256x256 ' "$netlist" || true) fakeram7_256x256)"
+  echo "stash cells (u_acl.u_stash): $stash"
+  echo "worst setup slack at the slow corner, data pins (ps): $slack"
   echo "total negative setup slack (ps): $tns"
+  echo "largest modules, cells without kept submodules:"
+  echo "$largest" | sed 's/^/  /'
+  echo "cells per unit of fhd_top, with submodules:"
+  echo "$units" | sed 's/^/  /'
 } | tee "$report"

@@ -162,7 +162,10 @@ module fhd_gate_reset_tb;
         $display("gate reset: key_ready rose %0d cycles after reset", ready_cycle);
       end
       if (cycle == reset_cycles - 1) rst_n = 1'b1;
-      if (cycle % 1000 == 0) $display("gate reset: cycle %0d, %0d errors", cycle, errors);
+      if (cycle % 1000 == 0) begin
+        $display("gate reset: cycle %0d, %0d errors", cycle, errors);
+        $fflush();
+      end
     end
 
     if (ready_cycle < 0) begin
