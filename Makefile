@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth pnr gate capacity
+.PHONY: all lint elab test tb clean synth capacity
 
 all: lint elab test
 
@@ -64,6 +64,7 @@ synth:
 # Lay out the reduced-size build with the OpenROAD flow (outside CI)
 PNR_WORK := $(abspath $(BUILD))/pnr
 
+.PHONY: pnr gate
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)

@@ -7,6 +7,7 @@ NETLIST ?= $(ROOT)/build/pnr/results/asap7/fhd_reduced/base/1_2_yosys.v
 JOBS ?= 2
 TEST ?= smoke
 SEED ?= 1
+RUN_CYCLES ?= 1500
 STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MODELS := $(ROOT)/dv/gate/fakeram7_2048x39.v $(ROOT)/dv/gate/fakeram7_256x256.v
@@ -33,7 +34,7 @@ $(BUILD)/reset.vvp: $(NETLIST) $(MODELS) fhd_gate_reset_tb.sv
 
 reset: $(BUILD)/reset.vvp
 	@echo "gate: reset from X, log $(BUILD)/reset.log"
-	vvp -n $< > $(BUILD)/reset.log 2>&1 || { tail -20 $(BUILD)/reset.log; exit 1; }
+	vvp -n $< +run_cycles=$(RUN_CYCLES) > $(BUILD)/reset.log 2>&1 || { tail -20 $(BUILD)/reset.log; exit 1; }
 	@grep '^gate reset:' $(BUILD)/reset.log | tail -n 4
 	@grep -q '^gate reset: 1 passed, 0 failed' $(BUILD)/reset.log
 
@@ -43,10 +44,9 @@ $(BUILD)/fhd_top_logic.v: $(NETLIST)
 	@echo "gate: mapping the netlist cells to logic"
 	yosys -q -l $(BUILD)/map.log -p "\
 	  read_liberty -ignore_miss_func $(filter-out %FAKE.lib,$(wildcard $(LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)); \
-	  read_verilog -lib $(MODELS); \
+	  read_liberty -lib $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeram7_256x256.lib; \
 	  read_verilog $(NETLIST); \
 	  hierarchy -check -top fhd_top; \
-	  flatten; \
 	  opt_clean; \
 	  write_verilog -noattr $@"
 
