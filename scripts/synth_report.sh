@@ -57,7 +57,7 @@ units=$(awk '$3 != "fhd_top" {
   }
   END {for (unit in total) printf "%d %s\n", total[unit], unit}' "$hierarchy" | sort -rn)
 stash=$(awk '$3 ~ /\$fhd_top\.u_acl\.u_stash($|\.)/ {sum += $1} END {print sum + 0}' "$hierarchy")
-largest=$(awk '$3 != "fhd_top" {print $1, $3}' "$hierarchy" | sort -rn | head -n 10)
+largest=$(awk '$3 != "fhd_top" {print $1, $3}' "$hierarchy" | sort -rn | awk 'NR <= 10')
 
 {
   echo "cells: $cells"
