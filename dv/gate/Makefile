@@ -7,7 +7,7 @@ NETLIST ?= $(ROOT)/build/pnr/results/asap7/fhd_reduced/base/1_2_yosys.v
 JOBS ?= 2
 TEST ?= smoke
 SEED ?= 1
-RUN_CYCLES ?= 1500
+RUN_CYCLES ?= 3000
 STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MODELS := $(ROOT)/dv/gate/fakeram7_2048x39.v $(ROOT)/dv/gate/fakeram7_256x256.v
