@@ -3,7 +3,7 @@
 class fhd_route_alloc_limits extends fhd_route_base;
   int group_size = 10;
   int groups_per_root = 9;
-  int group_limit = 400;
+  int group_limit;
   int class_counts[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 16, 19, 23, 28, 35, 43, 53, 64};
   int class_vrf = 1;
   int inserts;
@@ -160,6 +160,8 @@ class fhd_route_alloc_limits extends fhd_route_base;
   endtask
 
   task run();
+    // Allow enough ten-entry groups to fill pool 2 whatever its size
+    group_limit = fhd_model::pool_capacity(2) / group_size + 100;
     void'($value$plusargs("groups=%d", group_limit));
     traffic('{class_vrf, class_vrf + 1, class_vrf + 2});
     exhaust_level2();
