@@ -4,7 +4,9 @@ module fhd_alloc
   import fhd_pkg::*;
   import fhd_alloc_pkg::*;
 #(
-    parameter int unsigned POOL_ROWS[POOLS] = POOL_ROWS_DEFAULT
+    parameter int unsigned POOL_ROWS[POOLS] = POOL_ROWS_DEFAULT,
+    parameter int unsigned RELEASE_DELAY = fhd_pkg::FREE_DELAY,
+    parameter int unsigned QUEUE_DEPTH = fhd_alloc_pkg::DEFER_DEPTH
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -82,11 +84,14 @@ module fhd_alloc
 
   // Bump regions end where the pool's reserve begins
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_limit
-    assign bump_limit[pool] = LIMIT_W'(POOL_ROWS[pool] - reserve_words(pool));
+    assign bump_limit[pool] = LIMIT_W'(POOL_ROWS[pool] - reserve_fit_words(pool, POOL_ROWS[pool]));
   end
 
   // Free-list heads, kept only for the classes a pool uses
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    localparam int unsigned RESERVE_CLASSES = reserve_fit_classes(pool, POOL_ROWS[pool]);
+    localparam int unsigned RESERVE_BASE = POOL_ROWS[pool] - reserve_offset(RESERVE_CLASSES);
+
     for (genvar size_class = 0; size_class < SIZE_CLASSES; size_class++) begin : g_class
       if (size_class < pool_classes(pool)) begin : g_used
         logic selected;
@@ -112,7 +117,7 @@ module fhd_alloc
       end
 
       // Carve the reserve at reset from the top of the pool
-      if (size_class < reserve_classes(pool)) begin : g_reserve
+      if (size_class < RESERVE_CLASSES) begin : g_reserve
         logic selected;
 
         assign selected = op_pool == POOL_W'(unsigned'(pool));
@@ -120,9 +125,7 @@ module fhd_alloc
         always_ff @(posedge clk) begin
           if (!rst_n) begin
             reserve_valid[pool][size_class] <= 1'b1;
-            reserve_addr[pool][size_class] <= BLOCK_ADDR_W'(POOL_ROWS[pool] - reserve_words(
-                pool
-            ) + reserve_offset(
+            reserve_addr[pool][size_class] <= BLOCK_ADDR_W'(RESERVE_BASE + reserve_offset(
                 size_class
             ));
           end else if (reserve_take && selected && op_class == CLASS_W'(unsigned'(size_class))) begin
@@ -215,7 +218,10 @@ module fhd_alloc
           refill_class: link.refill_class
       };
 
-  fhd_alloc_defer u_defer (
+  fhd_alloc_defer #(
+      .RELEASE_DELAY(RELEASE_DELAY),
+      .QUEUE_DEPTH  (QUEUE_DEPTH)
+  ) u_defer (
       .clk(clk),
       .rst_n(rst_n),
       .publish(link.publish),
@@ -251,7 +257,9 @@ module fhd_alloc
       push_return <= S_IDLE;
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         bump[pool] <= '0;
-        free_words[pool] <= POOL_FREE_W'(POOL_ROWS[pool] - reserve_words(pool));
+        free_words[pool] <= POOL_FREE_W'(POOL_ROWS[pool] - reserve_fit_words(
+            pool, POOL_ROWS[pool]
+        ));
       end
     end else begin
       case (state)

@@ -3,7 +3,11 @@
 module fhd_alloc_defer
   import fhd_pkg::*;
   import fhd_alloc_pkg::*;
-(
+#(
+    parameter  int unsigned RELEASE_DELAY = fhd_pkg::FREE_DELAY,
+    parameter  int unsigned QUEUE_DEPTH   = fhd_alloc_pkg::DEFER_DEPTH,
+    localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH)
+) (
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 publish,
@@ -34,10 +38,10 @@ module fhd_alloc_defer
     logic [STAMP_W-1:0] release_stamp;
   } refill_t;
 
-  slot_t                        slots         [ DEFER_DEPTH];
-  logic    [ DEFER_INDEX_W-1:0] read_index;
-  logic    [ DEFER_INDEX_W-1:0] write_index;
-  logic    [   DEFER_INDEX_W:0] count;
+  slot_t                        slots         [ QUEUE_DEPTH];
+  logic    [ QUEUE_INDEX_W-1:0] read_index;
+  logic    [ QUEUE_INDEX_W-1:0] write_index;
+  logic    [   QUEUE_INDEX_W:0] count;
   logic    [       STAMP_W-1:0] now;
   logic    [       STAMP_W-1:0] release_stamp;
   logic    [       STAMP_W-1:0] head_wait;
@@ -58,12 +62,12 @@ module fhd_alloc_defer
     end
   end
 
-  // Every block unlinked by a command is released FREE_DELAY cycles after its publishing write
+  // Every block unlinked by a command is released RELEASE_DELAY cycles after its publishing write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_stamp <= '0;
     end else if (publish) begin
-      release_stamp <= now + STAMP_W'(FREE_DELAY);
+      release_stamp <= now + STAMP_W'(RELEASE_DELAY);
     end
   end
 
@@ -86,13 +90,13 @@ module fhd_alloc_defer
       if (pop) begin
         read_index <= read_index + 1'b1;
       end
-      count <= count + (DEFER_INDEX_W + 1)'(push) - (DEFER_INDEX_W + 1)'(pop);
+      count <= count + (QUEUE_INDEX_W + 1)'(push) - (QUEUE_INDEX_W + 1)'(pop);
     end
   end
 
   assign head = slots[read_index].entry;
   assign empty = (count == '0);
-  assign full = (count == (DEFER_INDEX_W + 1)'(DEFER_DEPTH));
+  assign full = (count == (QUEUE_INDEX_W + 1)'(QUEUE_DEPTH));
 
   // Release the head once its stamp has passed. The difference is read as signed, so an entry
   // that waits up to 2^(STAMP_W-1) cycles past its stamp is still seen as due.
@@ -141,10 +145,10 @@ module fhd_alloc_defer
   always_comb begin
     pool_pending  = 1'b0;
     class_pending = 1'b0;
-    for (int unsigned index = 0; index < DEFER_DEPTH; index++) begin
-      logic [DEFER_INDEX_W-1:0] age;
-      age = DEFER_INDEX_W'(index) - read_index;
-      if ((DEFER_INDEX_W + 1)'(age) < count && slots[index].entry.block.pool == query_pool) begin
+    for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+      logic [QUEUE_INDEX_W-1:0] age;
+      age = QUEUE_INDEX_W'(index) - read_index;
+      if ((QUEUE_INDEX_W + 1)'(age) < count && slots[index].entry.block.pool == query_pool) begin
         pool_pending = 1'b1;
         if (!slots[index].entry.refill && slots[index].entry.block.size_class == query_class) begin
           class_pending = 1'b1;

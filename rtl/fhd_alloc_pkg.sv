@@ -7,7 +7,6 @@ package fhd_alloc_pkg;
   localparam int unsigned BLOCK_ADDR_W = RESULT_ADDR_W;
   localparam int unsigned BLOCK_WORDS_W = 8;
   localparam int unsigned DEFER_DEPTH = 32;
-  localparam int unsigned DEFER_INDEX_W = 5;
   localparam int unsigned STAMP_W = 10;
 
   // Reserve refills waiting for their release stamp. Publishing writes are PUBLISH_FENCE apart
@@ -114,6 +113,27 @@ package fhd_alloc_pkg;
 
   function automatic int unsigned reserve_words(input int unsigned pool);
     return reserve_offset(reserve_classes(pool));
+  endfunction
+
+  // Reserve classes held in a pool of the given rows. A pool too small for the whole reserve,
+  // as in the reduced-size build, keeps only the smallest classes that fill half of it, so deletes
+  // of its larger arrays can wait for space.
+  function automatic int unsigned reserve_fit_classes(input int unsigned pool,
+                                                      input int unsigned rows);
+    if (reserve_words(pool) <= rows) begin
+      return reserve_classes(pool);
+    end
+    reserve_fit_classes = 0;
+    for (int unsigned classes = 1; classes <= reserve_classes(pool); classes++) begin
+      if (reserve_offset(classes) <= rows / 2) begin
+        reserve_fit_classes = classes;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned reserve_fit_words(input int unsigned pool,
+                                                    input int unsigned rows);
+    return reserve_offset(reserve_fit_classes(pool, rows));
   endfunction
 
 endpackage

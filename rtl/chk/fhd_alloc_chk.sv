@@ -4,7 +4,10 @@ module fhd_alloc_chk
   import fhd_pkg::*;
   import fhd_alloc_pkg::*;
 #(
-    parameter int unsigned POOL_ROWS[POOLS] = POOL_ROWS_DEFAULT
+    parameter int unsigned POOL_ROWS[POOLS] = POOL_ROWS_DEFAULT,
+    parameter int unsigned RELEASE_DELAY = fhd_pkg::FREE_DELAY,
+    parameter int unsigned QUEUE_DEPTH = fhd_alloc_pkg::DEFER_DEPTH,
+    localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH)
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -56,9 +59,9 @@ module fhd_alloc_chk
   logic [         POOLS-1:0][COUNT_W-1:0] deferred;
   logic [         POOLS-1:0][COUNT_W-1:0] reserved;
   logic [         POOLS-1:0]              balanced;
-  logic [       CYCLE_W-1:0]              queued_publish [ DEFER_DEPTH];
-  logic [ DEFER_INDEX_W-1:0]              queue_read;
-  logic [ DEFER_INDEX_W-1:0]              queue_write;
+  logic [       CYCLE_W-1:0]              queued_publish [ QUEUE_DEPTH];
+  logic [ QUEUE_INDEX_W-1:0]              queue_read;
+  logic [ QUEUE_INDEX_W-1:0]              queue_write;
   logic [       CYCLE_W-1:0]              refill_publish [REFILL_DEPTH];
   logic [REFILL_INDEX_W-1:0]              refill_read;
   logic [REFILL_INDEX_W-1:0]              refill_write;
@@ -220,14 +223,14 @@ module fhd_alloc_chk
     end
   end
 
-  // No block leaves the deferred queue, whole or as a reserve refill, before FREE_DELAY cycles
+  // No block leaves the deferred queue, whole or as a reserve refill, before RELEASE_DELAY cycles
   a_release_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !defer_pop || cycle - queued_publish[queue_read] >= CYCLE_W'(FREE_DELAY));
+      !defer_pop || cycle - queued_publish[queue_read] >= CYCLE_W'(RELEASE_DELAY));
 
   a_refill_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !refill_fire || cycle - refill_publish[refill_read] >= CYCLE_W'(FREE_DELAY));
+      !refill_fire || cycle - refill_publish[refill_read] >= CYCLE_W'(RELEASE_DELAY));
 
   // Follow each reserve draw to the next publishing write and then to its refill
   always_comb begin
@@ -269,7 +272,7 @@ module fhd_alloc_chk
   for (genvar draw = 0; draw < DRAWS; draw++) begin : g_draw
     a_reserve_whole :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(draw_valid[draw] && draw_published[draw] && draw_age[draw] >= CYCLE_W'(FREE_DELAY)));
+        !(draw_valid[draw] && draw_published[draw] && draw_age[draw] >= CYCLE_W'(RELEASE_DELAY)));
   end
 
   // Requests are held until answered
@@ -312,7 +315,9 @@ module fhd_alloc_chk
 endmodule
 
 bind fhd_alloc fhd_alloc_chk #(
-    .POOL_ROWS(POOL_ROWS)
+    .POOL_ROWS(POOL_ROWS),
+    .RELEASE_DELAY(RELEASE_DELAY),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_alloc_chk (
     .clk(clk),
     .rst_n(rst_n),

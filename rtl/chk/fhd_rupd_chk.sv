@@ -116,6 +116,10 @@ module fhd_rupd_chk
   a_publish_in_fence :
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> fence_open && busy);
 
+  // The fence counts from the cycle in which the publishing write is granted at its bank
+  a_publish_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !publish || |(own_req & own_we & own_ack));
+
   a_publish_once :
   assert property (@(posedge clk) disable iff (!rst_n) publish |-> !published);
 

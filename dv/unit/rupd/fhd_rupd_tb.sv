@@ -214,6 +214,10 @@ module fhd_rupd_bench
         refusals <= refusals + 1;
       end
     end
+    if (alloc_link.req && alloc_link.ack && alloc_link.op == BLOCK_CHECK && !alloc_link.granted)
+    begin
+      refusals <= refusals + 1;
+    end
     if (alloc_link.req && alloc_link.ack && alloc_link.op == BLOCK_FREE) begin
       returns <= returns + 1;
     end
