@@ -195,7 +195,7 @@ module fhd_rupd_bench
   int unsigned deletes = 0;
   int unsigned refusals = 0;
   int unsigned pops = 0;
-  int unsigned pushes = 0;
+  int unsigned split_pieces = 0;
   int unsigned returns = 0;
   int unsigned releases = 0;
 
@@ -222,9 +222,9 @@ module fhd_rupd_bench
       returns <= returns + 1;
     end
     if (alloc_link.mem_req && alloc_link.mem_ack) begin
-      if (alloc_link.mem_we) begin
-        pushes <= pushes + 1;
-      end else begin
+      if (alloc_link.mem_we && !u_alloc.push_counts) begin
+        split_pieces <= split_pieces + 1;
+      end else if (!alloc_link.mem_we) begin
         pops <= pops + 1;
       end
     end
@@ -1325,7 +1325,7 @@ module fhd_rupd_bench
     check_pools();
     $display(
         "allocator: %0d granted (%0d from free lists), %0d refused, %0d returned, %0d released, %0d split pieces",
-        grants, pops, refusals, returns, releases, pushes - returns - releases);
+        grants, pops, refusals, returns, releases, split_pieces);
     $display(
         "%s: %0d passed, %0d failed",
         string'((MODE == MODE_SMALL) ? "small pools" : (MODE == MODE_TIGHT) ? "tight pools" : "full pools"),
