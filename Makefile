@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity
+.PHONY: all lint elab test tb clean synth capacity coverage
 
 all: lint elab test
 
@@ -75,3 +75,33 @@ capacity: tb
 	  echo "$$name: $${line:-no closing line}"; \
 	  echo "$$line" | grep -q ' 0 failed' || failed=1; \
 	done; exit $$failed
+
+# Line, branch and cover point coverage of the RTL over the CI suite. Every Verilator build
+# goes through dv/coverage/bin/verilator, which adds the collection flags and the exclusions
+# and gives every run its own data file. The target fails when a test fails, when line or
+# branch coverage is under 90 percent, or when a cover point bin is missed.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_PATH := $(CURDIR)/dv/coverage/bin:$(PATH)
+COVERAGE_FILES := $(wildcard dv/coverage/*.sv)
+COVERAGE_DEPS := $(COVERAGE_FILES) dv/coverage/fhd_coverage.vlt dv/coverage/bin/verilator
+
+$(COVERAGE_DIR)/tb/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f $(COVERAGE_DEPS)
+	@mkdir -p $(COVERAGE_DIR)/tb
+	@echo "coverage: building the testbench with coverage, log $(COVERAGE_DIR)/tb/build.log"
+	PATH=$(COVERAGE_PATH) FHD_COVERAGE_JOBS=$(COVERAGE_JOBS) verilator $(VERILATOR_SIM_FLAGS) \
+	  -f rtl/fhd.f $(CHK_FILES) $(TB_FILES) $(COVERAGE_FILES) -Idv/tb -Idv/tests -I. \
+	  --top-module fhd_tb -Mdir $(COVERAGE_DIR)/tb -o Vfhd_tb > $(COVERAGE_DIR)/tb/build.log 2>&1 \
+	  || { tail -40 $(COVERAGE_DIR)/tb/build.log; exit 1; }
+
+coverage: $(COVERAGE_DIR)/tb/Vfhd_tb
+	@rm -rf $(COVERAGE_DIR)/data && mkdir -p $(COVERAGE_DIR)/data
+	@echo "coverage: running the CI suite, data in $(COVERAGE_DIR)/data"
+	@suite=0; PATH=$(COVERAGE_PATH) FHD_COVERAGE_JOBS=2 FHD_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)/data) \
+	  JOBS=$(COVERAGE_JOBS) scripts/run_tests.sh $(COVERAGE_DIR) || suite=1; \
+	echo "coverage: merging $$(ls $(COVERAGE_DIR)/data | wc -l) data files"; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || exit 1; \
+	report=0; scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
+	  --exclusions dv/coverage/fhd_coverage.vlt --uncovered $(COVERAGE_DIR)/uncovered.txt || report=1; \
+	[ $$suite -eq 0 ] || echo "coverage: FAILED, the suite has failing tests"; \
+	[ $$suite -eq 0 ] && [ $$report -eq 0 ]

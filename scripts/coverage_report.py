@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point report from a merged Verilator coverage file."""
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+LIMIT = 90.0
+COVERGROUPS = (
+    "cg_command",
+    "cg_refusal",
+    "cg_prefix",
+    "cg_stash",
+    "cg_cuckoo",
+    "cg_alloc",
+    "cg_alloc_op",
+    "cg_bank_wait",
+)
+
+
+def parse_points(path):
+    """Return a list of (fields, count) from verilator_coverage's --write output."""
+    points = []
+    with open(path, encoding="utf-8") as data:
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed line: {line[:80]}")
+            fields = {}
+            for item in match.group(1).split("\001")[1:]:
+                key, _, value = item.partition("\002")
+                fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def check_exclusions(path):
+    """Count coverage_off lines, each of which must follow a comment giving its reason."""
+    count = 0
+    problems = []
+    reason = False
+    with open(path, encoding="utf-8") as config:
+        for number, line in enumerate(config, 1):
+            text = line.strip()
+            if text.startswith("//"):
+                reason = reason or len(text.lstrip("/ ")) > 0
+            elif text.startswith("coverage_off"):
+                count += 1
+                if not reason:
+                    problems.append(f"{path}:{number}: exclusion without a reason")
+            elif not text:
+                reason = False
+    return count, problems
+
+
+def rtl_name(path):
+    """Repository path of an RTL source, or None for anything else."""
+    match = re.search(r"(?:^|/)(rtl/[^/]+\.sv)$", path)
+    return match.group(1) if match else None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", help="merged coverage file from verilator_coverage --write")
+    parser.add_argument("--exclusions", required=True, help="Verilator configuration file")
+    parser.add_argument("--uncovered", help="write every uncovered RTL point to this file")
+    args = parser.parse_args()
+
+    failures = []
+    excluded, problems = check_exclusions(args.exclusions)
+    failures += problems
+    print(f"coverage: {excluded} exclusions in {args.exclusions}, each with its reason"
+          if not problems else f"coverage: {len(problems)} exclusions without a reason")
+
+    try:
+        points = parse_points(args.data)
+    except (OSError, ValueError) as error:
+        print(f"coverage: cannot read the data: {error}")
+        print("coverage: FAILED")
+        return 1
+
+    # Merge RTL points over instances and runs by source position
+    merged = defaultdict(int)
+    for fields, count in points:
+        kind = fields.get("t")
+        name = rtl_name(fields.get("f", ""))
+        if kind in ("line", "branch") and name:
+            key = (name, int(fields.get("l", 0)), int(fields.get("n", 0)), kind, fields.get("o", ""))
+            merged[key] += count
+
+    files = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    for (name, _, _, kind, _), count in merged.items():
+        files[name][kind][1] += 1
+        if count:
+            files[name][kind][0] += 1
+
+    # Per-file table, least covered first
+    print()
+    print(f"{'RTL file':32} {'lines':>15} {'branches':>15}")
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    for name in sorted(files, key=lambda n: percent(*files[n]["line"]) + percent(*files[n]["branch"])):
+        row = [f"{name:32}"]
+        for kind in ("line", "branch"):
+            hit, total = files[name][kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            row.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%" if total else f"{'-':>15}")
+        print(" ".join(row))
+    print()
+
+    for kind, label in (("line", "Line"), ("branch", "Branch")):
+        hit, total = totals[kind]
+        figure = percent(hit, total)
+        print(f"{label} coverage of the RTL: {hit}/{total} {figure:.1f}% (limit {LIMIT:.0f}%)")
+        if total == 0:
+            failures.append(f"no {kind} points for the RTL in {args.data}")
+        elif figure < LIMIT:
+            failures.append(f"{kind} coverage {figure:.1f}% is under {LIMIT:.0f}%")
+
+    if args.uncovered:
+        with open(args.uncovered, "w", encoding="utf-8") as out:
+            for (name, line, column, kind, comment), count in sorted(merged.items()):
+                if not count:
+                    out.write(f"{name}:{line}:{column} {kind} {comment}\n")
+        print(f"coverage: uncovered RTL points listed in {args.uncovered}")
+
+    # Cover points, merged over instances
+    bins = defaultdict(int)
+    for fields, count in points:
+        if fields.get("t") == "covergroup":
+            group = fields.get("page", "").split("/")[-1]
+            bins[(group, fields.get("h", ""))] += count
+
+    print()
+    print("Cover points")
+    missed_total = 0
+    for group in COVERGROUPS:
+        names = sorted(h for g, h in bins if g == group)
+        if not names:
+            failures.append(f"covergroup {group} has no data")
+            print(f"  {group}: no data")
+            continue
+        missed = [h for h in names if bins[(group, h)] == 0]
+        missed_total += len(missed)
+        print(f"  {group}: {len(names) - len(missed)}/{len(names)} bins hit")
+        for h in missed:
+            print(f"    missed {h}")
+    if missed_total:
+        failures.append(f"{missed_total} cover point bins missed")
+
+    print()
+    for failure in failures:
+        print(f"coverage: {failure}")
+    print("coverage: FAILED" if failures else "coverage: passed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
