@@ -1,5 +1,7 @@
 // Test selection
 
+`include "dv/tests/fhd_cov_tests.svh"
+
 function automatic fhd_test_base fhd_test_create(string name);
   case (name)
     "smoke": begin
@@ -27,6 +29,7 @@ function automatic fhd_test_base fhd_test_create(string name);
       if (test == null) test = fhd_route_tests_create(name);
       if (test == null) test = fhd_cuckoo_tests_create(name);
       if (test == null) test = fhd_capacity_create(name);
+      if (test == null) test = fhd_cov_tests_create(name);
       return test;
     end
   endcase
