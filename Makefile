@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity coverage
+.PHONY: all lint elab test tb clean synth capacity planted coverage
 
 all: lint elab test
 
@@ -75,6 +75,10 @@ capacity: tb
 	  echo "$$name: $${line:-no closing line}"; \
 	  echo "$$line" | grep -q ' 0 failed' || failed=1; \
 	done; exit $$failed
+
+# Deliberate test bugs for the result-order check, each built in its own copy, outside CI
+planted:
+	JOBS=$(JOBS) dv/planted/run_planted.sh $(BUILD)
 
 # Line, branch and cover point coverage of the RTL over the CI suite. Every Verilator build
 # goes through dv/coverage/bin/verilator, which adds the collection flags and the exclusions
