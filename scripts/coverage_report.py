@@ -2,6 +2,7 @@
 """Line, branch and cover point report from a merged Verilator coverage file."""
 
 import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -38,9 +39,13 @@ def parse_points(path):
     return points
 
 
-def check_exclusions(path):
-    """Count coverage_off lines, each of which must follow a comment giving its reason."""
-    count = 0
+def read_exclusions(path):
+    """Return the coverage_off entries as (file pattern, first, last) and any problems.
+
+    Every entry must follow a comment giving its reason. The entries are applied here as well as
+    in the build, so that data from a build with an older exclusion file reads the same.
+    """
+    entries = []
     problems = []
     reason = False
     with open(path, encoding="utf-8") as config:
@@ -49,12 +54,24 @@ def check_exclusions(path):
             if text.startswith("//"):
                 reason = reason or len(text.lstrip("/ ")) > 0
             elif text.startswith("coverage_off"):
-                count += 1
+                match = re.fullmatch(r'coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?',
+                                     text)
+                if not match:
+                    problems.append(f"{path}:{number}: unparsed exclusion: {text}")
+                    continue
                 if not reason:
                     problems.append(f"{path}:{number}: exclusion without a reason")
+                first = int(match.group(2)) if match.group(2) else 0
+                last = int(match.group(3)) if match.group(3) else (first if first else 1 << 30)
+                entries.append((match.group(1), first, last))
             elif not text:
                 reason = False
-    return count, problems
+    return entries, problems
+
+
+def excluded(entries, path, line):
+    return any(fnmatch.fnmatch(path, pattern) and first <= line <= last
+               for pattern, first, last in entries)
 
 
 def rtl_name(path):
@@ -75,10 +92,9 @@ def main():
     args = parser.parse_args()
 
     failures = []
-    excluded, problems = check_exclusions(args.exclusions)
+    entries, problems = read_exclusions(args.exclusions)
     failures += problems
-    print(f"coverage: {excluded} exclusions in {args.exclusions}, each with its reason"
-          if not problems else f"coverage: {len(problems)} exclusions without a reason")
+    print(f"coverage: {len(entries)} exclusions in {args.exclusions}")
 
     try:
         points = parse_points(args.data)
@@ -93,6 +109,8 @@ def main():
         kind = fields.get("t")
         name = rtl_name(fields.get("f", ""))
         if kind in ("line", "branch") and name:
+            if excluded(entries, fields["f"], int(fields.get("l", 0))):
+                continue
             key = (name, int(fields.get("l", 0)), int(fields.get("n", 0)), kind, fields.get("o", ""))
             merged[key] += count
 
