@@ -29,3 +29,10 @@ coverage_off -file "*rtl/fhd_ctl_regs.sv" -lines 137
 coverage_off -file "*rtl/fhd_rupd.sv" -lines 649
 coverage_off -file "*rtl/fhd_rupd_copy.sv" -lines 109
 coverage_off -file "*rtl/fhd_rupd_walk.sv" -lines 223
+
+// Trie key stages between the probe and level 0, an empty loop at the current offsets
+// (OFS_PROBE + 2 is past OFS_LEVEL0)
+coverage_off -file "*rtl/fhd_key.sv" -lines 176-180
+
+// Zero-seed fix-up of the RAM simulation model's random fill, reached for one seed in 2^32
+coverage_off -file "*rtl/fhd_ram_sp.sv" -lines 263-265
