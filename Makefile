@@ -78,7 +78,7 @@ capacity: tb
 
 # Deliberate test bugs for the result-order check, each built in its own copy, outside CI
 planted:
-	JOBS=$(JOBS) dv/planted/run_planted.sh $(BUILD)
+	JOBS=$(JOBS) dv/planted/run_planted.sh $(BUILD) $(PLANTED)
 
 # Line, branch and cover point coverage of the RTL over the CI suite. Every Verilator build
 # goes through dv/coverage/bin/verilator, which adds the collection flags and the exclusions
