@@ -54,8 +54,9 @@ def read_exclusions(path):
             if text.startswith("//"):
                 reason = reason or len(text.lstrip("/ ")) > 0
             elif text.startswith("coverage_off"):
-                match = re.fullmatch(r'coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?',
-                                     text)
+                match = re.fullmatch(r'coverage_off\s+-file\s+"([^"]+)"'
+                                     r'(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?'
+                                     r'(?:\s*//\s*starts:\s*(.*))?', text)
                 if not match:
                     problems.append(f"{path}:{number}: unparsed exclusion: {text}")
                     continue
@@ -63,10 +64,30 @@ def read_exclusions(path):
                     problems.append(f"{path}:{number}: exclusion without a reason")
                 first = int(match.group(2)) if match.group(2) else 0
                 last = int(match.group(3)) if match.group(3) else (first if first else 1 << 30)
+                if first:
+                    problem = check_first_line(match.group(1), first, match.group(4))
+                    if problem:
+                        problems.append(f"{path}:{number}: {problem}")
                 entries.append((match.group(1), first, last))
             elif not text:
                 reason = False
     return entries, problems
+
+
+def check_first_line(pattern, first, expected):
+    """Return a problem when an excluded line range no longer starts with its recorded text."""
+    if not expected:
+        return "line exclusion without the text of its first line"
+    source = pattern.lstrip("*")
+    try:
+        with open(source, encoding="utf-8") as rtl:
+            lines = rtl.read().splitlines()
+    except OSError:
+        return f"cannot read {source}"
+    seen = lines[first - 1].strip() if first <= len(lines) else ""
+    if not seen.startswith(expected.strip()):
+        return f"{source}:{first} reads '{seen}', expected it to start with '{expected.strip()}'"
+    return None
 
 
 def excluded(entries, path, line):
