@@ -17,13 +17,13 @@ The target fails when any of these holds:
 - line coverage of the RTL is under 90 percent
 - branch coverage of the RTL is under 90 percent
 - a cover point bin is missed, or a covergroup has no data
-- an exclusion has no reason, or the data cannot be read
+- an exclusion has no reason, a line exclusion no longer matches its source line, or the data cannot be read
 
 The RTL is every file `rtl/*.sv`. The bound checkers in `rtl/chk/` and all testbench code are excluded. Line coverage counts Verilator's statement blocks and branch coverage counts the arms of every `if` and `case`. The per-file table, the totals and every missed bin are printed, and every uncovered RTL point is listed in `build/coverage/uncovered.txt`.
 
 ## Exclusions
 
-Every exclusion is a `coverage_off` line in `dv/coverage/fhd_coverage.vlt`, with its reason in the comment above it. An exclusion of RTL lines names the file and line range, so it has to be checked again when that file changes.
+Every exclusion is a `coverage_off` line in `dv/coverage/fhd_coverage.vlt`, with its reason in the comment above it. An exclusion of RTL lines names the file and line range and ends with `// starts:` and the text its first line starts with. The report applies the exclusions again to the merged data and fails when an excluded range no longer starts with that text, so an edit that moves the lines shows up at once and the line numbers must be updated.
 
 ## Cover points
 
