@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity
+.PHONY: all lint elab test tb clean synth capacity formal
 
 all: lint elab test
 
@@ -48,6 +48,21 @@ test: tb
 
 clean:
 	rm -rf $(BUILD)
+
+# Prove the SymbiYosys properties at small sizes; anything but PASS fails
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=0; for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job, log $(BUILD)/formal/$$job.log"; \
+	  (cd dv/formal && timeout 1800 sby -f -d $(abspath $(BUILD))/formal/$$job $$job.sby) \
+	    > $(BUILD)/formal/$$job.log 2>&1; \
+	  status=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $(BUILD)/formal/$$job.log | tail -n 1); \
+	  depth=$$(sed -n 's/^depth *\([0-9]*\)/\1/p' dv/formal/$$job.sby); \
+	  echo "formal: $$job $${status:-no result}$${depth:+ (bounded, depth $$depth)}"; \
+	  [ "$$status" = PASS ] || failed=1; \
+	done; exit $$failed
 
 # Synthesize the full-size design with the OpenROAD flow
 SYN_WORK := $(abspath $(BUILD))/syn
