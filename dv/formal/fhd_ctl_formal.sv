@@ -28,6 +28,7 @@ module fhd_ctl_formal
   localparam int unsigned STALL_W = 6;
   localparam int unsigned BUSY_W = 3;
   localparam logic [INDEX_W-1:0] LAST_INDEX = '1;
+  localparam int unsigned FENCE_W = $clog2(PUBLISH_FENCE + 1);
 
   fhd_slot_if slot ();
   fhd_cmd_if route_cmd ();
@@ -65,6 +66,8 @@ module fhd_ctl_formal
   logic                  acl_busy;
   logic [    BUSY_W-1:0] route_age;
   logic [    BUSY_W-1:0] acl_age;
+  logic                  publish;
+  logic [   FENCE_W-1:0] since_publish;
 
   fhd_ctl u_ctl (
       .clk(clk),
@@ -193,6 +196,24 @@ module fhd_ctl_formal
       stall <= (outstanding == '0 || cpl_take) ? '0 : stall + 1'b1;
     end
   end
+
+  // Time publishing writes from the engines
+  assign publish = route_cmd.publish || acl_cmd.publish;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_publish <= FENCE_W'(PUBLISH_FENCE);
+    end else if (publish) begin
+      since_publish <= FENCE_W'(1);
+    end else if (since_publish != FENCE_W'(PUBLISH_FENCE)) begin
+      since_publish <= since_publish + 1'b1;
+    end
+  end
+
+  // Keep publishing writes of successive commands a fence apart, given engines that publish
+  // only while the fence is open
+  a_fence :
+  assert property (@(posedge clk) !rst_n || !publish || since_publish == FENCE_W'(PUBLISH_FENCE));
 
   // Never complete a command that was not received
   a_no_extra :
