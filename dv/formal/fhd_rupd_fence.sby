@@ -1,3 +1,6 @@
+# A route replace reaches its publishing write at step 20 at the earliest, so depth 28
+# covers one whole command up to and past its publication.
+
 [options]
 mode bmc
 depth 28

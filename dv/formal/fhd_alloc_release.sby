@@ -1,0 +1,18 @@
+# Entries deferred in the first eight cycles reach their release by step 72.
+
+[options]
+mode bmc
+depth 72
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_alloc_defer.sv fhd_alloc_defer_formal.sv --top fhd_alloc_defer_formal
+prep -top fhd_alloc_defer_formal
+
+[files]
+../../rtl/fhd_pkg.sv
+../../rtl/fhd_alloc_pkg.sv
+../../rtl/fhd_alloc_defer.sv
+fhd_alloc_defer_formal.sv
