@@ -9,6 +9,7 @@ module fhd_alloc_formal
 ) (
     input logic                    clk,
     input logic                    new_request,
+    input logic                    new_publish,
     input block_op_e               new_op,
     input logic [     CLASS_W-1:0] new_class,
     input logic                    new_reserve,
@@ -134,13 +135,12 @@ module fhd_alloc_formal
     end
   end
 
-  // Take within the pool's classes, and free or defer only a block in hand. A refill names a
-  // reserve class drawn earlier and no larger than the block. BLOCK_CHECK is left out because
-  // the allocator does not serve it.
+  // Take or check within the pool's classes, and free or defer only a block in hand. A refill
+  // names a reserve class drawn earlier and no larger than the block.
   always_comb begin
     legal = 1'b0;
     case (new_op)
-      BLOCK_TAKE: begin
+      BLOCK_TAKE, BLOCK_CHECK: begin
         legal = 32'(new_class) < pool_classes(POOL) && held_open != '0 && !new_refill;
       end
       BLOCK_FREE, BLOCK_DEFER: begin
@@ -159,7 +159,7 @@ module fhd_alloc_formal
     end else if (!req || link.ack) begin
       req          <= new_request && legal;
       op           <= new_op;
-      size_class   <= (new_op == BLOCK_TAKE) ? new_class : held_class[new_slot];
+      size_class   <= (new_op inside {BLOCK_TAKE, BLOCK_CHECK}) ? new_class : held_class[new_slot];
       use_reserve  <= new_reserve;
       refill       <= new_refill;
       refill_class <= new_refill_class;
@@ -175,6 +175,7 @@ module fhd_alloc_formal
   assign link.use_reserve  = use_reserve;
   assign link.refill       = refill;
   assign link.refill_class = refill_class;
+  assign link.publish      = new_publish;
 
   // Grant link words at once. A bank grants an update within one slot period, and the allocator
   // only stalls while it waits, so the wait is left out to reach more operations in the depth.

@@ -1,8 +1,9 @@
-# Entries deferred in the first eight cycles reach their release by step 72.
+# A block unlinked by a publishing write at step 1 reaches its release and its reserve
+# refill at step 65, so depth 68 covers the first releases.
 
 [options]
 mode bmc
-depth 72
+depth 68
 
 [engines]
 abc bmc3
