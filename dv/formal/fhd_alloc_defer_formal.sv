@@ -155,13 +155,13 @@ module fhd_alloc_defer_formal
   a_delay_covers_lookup :
   assert property (@(posedge clk) FREE_DELAY > LOOKUP_LATENCY);
 
-  // Refill a drawn reserve class no earlier than the free delay after the publishing write, and
-  // within the free delay after the deferral
+  // Refill a drawn reserve class exactly at the free delay after the publishing write, or in the
+  // cycle after its deferral if that comes later
   a_refill_delay :
   assert property (@(posedge clk) !rst_n || !tracked_fire || age >= AGE_W'(FREE_DELAY));
 
   a_refill_bound :
-  assert property (@(posedge clk) !rst_n || !refill_waiting
-      || deferred_for <= AGE_W'(FREE_DELAY));
+  assert property (@(posedge clk) !rst_n || !refill_waiting || age <= AGE_W'(FREE_DELAY)
+      || deferred_for <= AGE_W'(1));
 
 endmodule
