@@ -15,6 +15,7 @@ module fhd_alloc_defer_formal
 );
 
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned QUEUE_INDEX_W = $clog2(DEFER_DEPTH);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   logic                         past_valid = 1'b0;
@@ -38,7 +39,7 @@ module fhd_alloc_defer_formal
   logic                         tracking;
   logic                         tracked_done;
   logic                         refill_waiting;
-  logic   [    DEFER_INDEX_W:0] ahead;
+  logic   [    QUEUE_INDEX_W:0] ahead;
   logic   [ REFILL_INDEX_W:0]   refills_ahead;
   logic   [          AGE_W-1:0] age;
   logic   [          AGE_W-1:0] deferred_for;
@@ -115,7 +116,7 @@ module fhd_alloc_defer_formal
       age            <= '0;
       deferred_for   <= '0;
     end else if (!tracking && !tracked_done) begin
-      ahead <= ahead + (DEFER_INDEX_W + 1)'(push) - (DEFER_INDEX_W + 1)'(pop);
+      ahead <= ahead + (QUEUE_INDEX_W + 1)'(push) - (QUEUE_INDEX_W + 1)'(pop);
       refills_ahead <= refills_ahead + (REFILL_INDEX_W + 1)'(push && push_entry.refill)
           - (REFILL_INDEX_W + 1)'(refill_fire);
       if (push && pick) begin
@@ -123,7 +124,7 @@ module fhd_alloc_defer_formal
         refill_waiting <= push_entry.refill;
         age            <= (since_publish == AGE_MAX) ? AGE_MAX : since_publish + 1'b1;
         deferred_for   <= AGE_W'(1);
-        ahead          <= ahead - (DEFER_INDEX_W + 1)'(pop);
+        ahead          <= ahead - (QUEUE_INDEX_W + 1)'(pop);
         refills_ahead  <= refills_ahead - (REFILL_INDEX_W + 1)'(refill_fire);
       end
     end else begin

@@ -24,6 +24,8 @@ module fhd_alloc_formal
   localparam int unsigned LINKS = 6;
   localparam int unsigned LINKS_W = 3;
   localparam int unsigned BUMP_WORDS = 8;
+  localparam int unsigned RELEASE_DELAY = 4;
+  localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned COUNT_W = POOL_FREE_W;
   localparam logic [POOL_W-1:0] POOL_INDEX = POOL_W'(POOL);
 
@@ -100,8 +102,11 @@ module fhd_alloc_formal
   logic     [  LAT_RESULT-1:0]              read_valid;
   link_t    [  LAT_RESULT-1:0]              read_data;
 
+  // Shorten the release delay and the queue so that releases come within the depth
   fhd_alloc #(
-      .POOL_ROWS(POOL_ROWS)
+      .POOL_ROWS(POOL_ROWS),
+      .RELEASE_DELAY(RELEASE_DELAY),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),

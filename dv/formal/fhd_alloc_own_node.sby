@@ -1,6 +1,6 @@
-# Level-4 node pool, link words granted at once. Depth 12 covers takes from the bump region and
-# from the reserve, frees and deferrals. Pops from the free lists and releases from the
-# deferred queue lie beyond it.
+# Level-4 node pool, release delay 4, queue depth 4, link words granted at once. Depth 12 covers
+# takes from the bump region and from the reserve, frees, deferrals and the first releases
+# from the deferred queue (step 8 at the earliest).
 
 [options]
 mode bmc
