@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity planted coverage
+.PHONY: all lint elab test tb clean synth capacity planted coverage formal mutants
 
 all: lint elab test
 
@@ -49,8 +49,7 @@ test: tb
 clean:
 	rm -rf $(BUILD)
 
-# Synthesize the full-size design with the OpenROAD flow (outside CI)
-NUM_CORES ?= $(JOBS)
+.PHONY: all lint elab test tb clean synth capacity planted coverage formal mutants
 SYN_WORK := $(abspath $(BUILD))/syn
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) FHD_ROOT=$(CURDIR) \
   FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(NUM_CORES)
