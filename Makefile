@@ -49,7 +49,28 @@ test: tb
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: all lint elab test tb clean synth capacity planted coverage formal mutants
+# Prove the SymbiYosys properties at small sizes; anything but PASS fails
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_PARALLEL ?= 4
+
+# Run the proofs side by side. A job passes only on a PASS from sby, and a bounded job prints
+# the depth of its .sby file.
+formal:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_PARALLEL) $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-%:
+	@echo "formal: $*, log $(BUILD)/formal/$*.log"
+	@start=$$(date +%s); \
+	(cd dv/formal && timeout 1800 sby -f -d $(abspath $(BUILD))/formal/$* $*.sby) \
+	  > $(BUILD)/formal/$*.log 2>&1; \
+	status=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	depth=$$(sed -n 's/^depth *\([0-9]*\)/\1/p' dv/formal/$*.sby); \
+	echo "formal: $* $${status:-no result}$${depth:+ (bounded, depth $$depth)} in $$(( $$(date +%s) - start )) s"; \
+	[ "$$status" = PASS ]
+
+# Synthesize the full-size design with the OpenROAD flow (outside CI)
+NUM_CORES ?= $(JOBS)
 SYN_WORK := $(abspath $(BUILD))/syn
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) FHD_ROOT=$(CURDIR) \
   FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(NUM_CORES)
