@@ -9,6 +9,7 @@ import "DPI-C" function int fhd_dpi_pools();
 import "DPI-C" function int unsigned fhd_dpi_id_value();
 import "DPI-C" function int unsigned fhd_dpi_version_value();
 import "DPI-C" function int unsigned fhd_dpi_sweep_rows();
+import "DPI-C" function int unsigned fhd_dpi_lookup_latency();
 import "DPI-C" function int unsigned fhd_dpi_ctrl_clear();
 import "DPI-C" function int unsigned fhd_dpi_status_bits(int index);
 import "DPI-C" function int unsigned fhd_dpi_irq_bits(int index);
@@ -194,6 +195,8 @@ class fhd_test_regs_header extends fhd_cuckoo_base;
           $sformatf("header ID %08h VERSION %08h", fhd_dpi_id_value(), fhd_dpi_version_value()));
     check(fhd_dpi_sweep_rows() == 10240 && fhd_dpi_ctrl_clear() == 1,
           "header sweep rows or CTRL bit");
+    check(fhd_dpi_lookup_latency() == LookupLatency, $sformatf(
+          "header lookup latency %0d, specified %0d", fhd_dpi_lookup_latency(), LookupLatency));
     for (int i = 0; i < 3; i++)
       check(fhd_dpi_status_bits(i) == 1 << i && fhd_dpi_irq_bits(i) == 1 << i, $sformatf(
             "header STATUS or IRQ bit %0d", i));

@@ -59,6 +59,7 @@ int fhd_dpi_pools(void) { return (int)FHD_POOLS; }
 unsigned int fhd_dpi_id_value(void) { return FHD_ID_VALUE; }
 unsigned int fhd_dpi_version_value(void) { return FHD_VERSION_VALUE; }
 unsigned int fhd_dpi_sweep_rows(void) { return FHD_SWEEP_ROWS; }
+unsigned int fhd_dpi_lookup_latency(void) { return FHD_LOOKUP_LATENCY; }
 unsigned int fhd_dpi_ctrl_clear(void) { return FHD_CTRL_COUNTER_CLEAR; }
 unsigned int fhd_dpi_status_bits(int index) {
   return index == 0 ? FHD_STATUS_SWEEP : index == 1 ? FHD_STATUS_CMD_BUSY : FHD_STATUS_LOOKUP_ON;
