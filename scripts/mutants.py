@@ -1,0 +1,384 @@
+#!/usr/bin/env python3
+# RTL mutant draw and run
+
+import argparse
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new", "waiver"]
+HEADER = """# RTL mutants. Every row is a deliberate test bug. scripts/mutants.py applies it to a copy of
+# the repository in the build folder and runs the row's test there, never on these sources.
+# A row leaves only when it does not build or its line is gone, and later draws only add rows.
+"""
+
+# Units and the bench a mutant runs against. Units without a bench run one top-level test.
+UNITS = {"key": None, "trie": "unit/trie", "res": None, "acl": "unit/acl",
+         "rupd": "unit/rupd", "alloc": "unit/rupd", "aupd": "unit/aupd", "ctl": None}
+TOP_TESTS = {"fhd_ctl_regs": "registers 1", "fhd_res_host": "host_vs_prefix 1"}
+TOP_DEFAULT = "random 6"
+
+CONTROL = re.compile(r"state|valid|ready|req|ack|done|busy|idle|start|pending|phase|fence|grant|"
+                     r"stall|hold|full|empty|(^|_)en($|_)|enable|(^|_)we($|_)|push|pop|count|fire|"
+                     r"last|sweep|step|wait|retry|accept|take|active|issue|kill|flush|load|run|publish|apply")
+ENABLE = re.compile(r"(^|_)(en|enable|valid|ready|we|req|write|read|push|pop|start|grant|fire|take|"
+                    r"accept|load|issue)($|_)")
+SKIP = re.compile(r"^(?:(?:logic|wire|input|output|inout|localparam|parameter|typedef|import|module|"
+                  r"function|task|return|int|genvar|for|foreach|assert|assume|cover|initial|case|unique|"
+                  r"endcase|always\w*|fhd_\w+)\b|[.$])")
+ASSIGN = re.compile(r"^(?:assign\s+)?([A-Za-z_][\w.]*)(?:\[[^\]]*\])*(?:\.\w+(?:\[[^\]]*\])*)*\s*(<=|=)(?!=)\s*")
+LABEL = re.compile(r"^(?:[\w']|::)+(?:\s*,\s*(?:[\w']|::)+)*\s*:(?!:)\s*")
+CONDITION = re.compile(r"^(?:end\s+)?(?:else\s+)?if\s*\(")
+
+
+# Find the parenthesis, bracket or brace that closes the one at index
+def closing(text, index):
+    depth = 0
+    for position in range(index, len(text)):
+        if text[position] in "([{":
+            depth += 1
+        elif text[position] in ")]}":
+            depth -= 1
+            if depth == 0:
+                return position
+    return None
+
+
+def depth_at(text, index):
+    return sum((c in "([{") - (c in ")]}") for c in text[:index])
+
+
+# Split a line into its statement head, the part that may change, and the tail
+def regions(code):
+    head = LABEL.match(code)
+    start = head.end() if head and not code.startswith(("if", "else", "end")) else 0
+    body = code[start:]
+    match = CONDITION.match(body)
+    if match:
+        open_at = start + match.end() - 1
+        close_at = closing(code, open_at)
+        return ("if", open_at + 1, close_at) if close_at else None
+    match = ASSIGN.match(body)
+    if match and code.endswith(";"):
+        return ("assign", start + match.end(), len(code) - 1, match.group(1))
+    return None
+
+
+def op_invert(code, kind, lo, hi, name):
+    if kind == "if":
+        return code[:lo] + "!(" + code[lo:hi] + ")" + code[hi:]
+    if code[lo] == "!":
+        return code[:lo] + code[lo + 1:]
+    return None
+
+
+def op_ternary(code, kind, lo, hi, name):
+    ask = code.find("?", lo, hi)
+    if ask < 0:
+        return None
+    base = depth_at(code, ask)
+    colon = end = None
+    for position in range(ask + 1, hi + 1):
+        depth = depth_at(code, position)
+        char = code[position] if position < hi else ";"
+        if colon is None and char == ":" and depth == base:
+            colon = position
+        elif colon is not None and (depth < base or (depth == base and char in ";,?")):
+            end = position
+            break
+    if colon is None or end is None or code[end] == "?":
+        return None
+    first, second = code[ask + 1:colon].strip(), code[colon + 1:end].strip()
+    return code[:ask + 1] + " " + second + " : " + first + code[end:]
+
+
+SWAPS = {"==": "!=", "!=": "==", "<=": "<", ">=": ">", "<": "<=", ">": ">="}
+
+
+def op_compare(code, kind, lo, hi, name):
+    match = re.compile(r"(?<![<>=!])(==|!=|<=|>=|<|>)(?![<>=])").search(code, lo, hi)
+    if not match or code[match.start() - 1] in "-":
+        return None
+    return code[:match.start()] + SWAPS[match.group(1)] + code[match.end():]
+
+
+def op_constant(code, kind, lo, hi, name):
+    for match in re.finditer(r"(\d+)'([dhb])([0-9a-fA-F_]+)|(?<![\w'])(\d+)(?![\w'])", code[lo:hi]):
+        if depth_at(code, lo + match.start()) != depth_at(code, lo) or "[" in code[lo:lo + match.start()]:
+            continue
+        if match.group(4):
+            new = str(int(match.group(4)) + 1)
+        else:
+            base = {"d": 10, "h": 16, "b": 2}[match.group(2)]
+            value = int(match.group(3).replace("_", ""), base) + 1
+            new = "%d'd%d" % (max(int(match.group(1)), value.bit_length()), value)
+        return code[:lo + match.start()] + new + code[lo + match.end():]
+    return None
+
+
+def op_index(code, kind, lo, hi, name):
+    for match in re.finditer(r"\w\[", code[lo:hi]):
+        open_at = lo + match.end() - 1
+        close_at = closing(code, open_at)
+        inner = code[open_at + 1:close_at]
+        if close_at and not re.search(r":|\[", inner):
+            return code[:close_at] + " + 1" + code[close_at:]
+    return None
+
+
+def op_drop_term(code, kind, lo, hi, name):
+    match = re.compile(r"&&|\|\|").search(code, lo, hi)
+    if not match:
+        return None
+    base = depth_at(code, match.start())
+    start = match.start()
+    while start > lo and not (code[start - 1] == "(" and depth_at(code, start - 1) == base - 1):
+        start -= 1
+    end = match.end()
+    while end < hi and not (code[end] == ")" and depth_at(code, end) == base - 1):
+        end += 1
+    group = code[start:end]
+    cuts = [m for m in re.finditer(r"&&|\|\||\?|,", group) if depth_at(code, start + m.start()) == base]
+    if any(m.group(0) != match.group(0) for m in cuts):
+        return None
+    return code[:start] + group[:cuts[-1].start()].rstrip() + code[end:]
+
+
+def op_flip(code, kind, lo, hi, name):
+    value = code[lo:hi].strip()
+    flips = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}
+    if value in flips:
+        return code[:lo] + flips[value] + code[hi:]
+    return None
+
+
+def op_stick_enable(code, kind, lo, hi, name):
+    value = code[lo:hi].strip()
+    if kind != "assign" or not ENABLE.search(name.split(".")[-1]) or re.fullmatch(r"[\d']\w*", value):
+        return None
+    return code[:lo] + "1'b1" + code[hi:]
+
+
+OPERATORS = {"invert condition": op_invert, "swap ?: arms": op_ternary, "change comparison": op_compare,
+             "constant plus one": op_constant, "index plus one": op_index, "drop a && or || term": op_drop_term,
+             "flip a constant": op_flip, "stick enable": op_stick_enable}
+
+
+# List every line of a unit file that an operator can change
+def candidates(path):
+    found = []
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        code = raw.split("//")[0].strip()
+        if not code or SKIP.match(code) or re.search(r"unused|rst_n|: g_", code) or closing("(" + code + ")", 0) != len(code) + 1:
+            continue
+        if not (code.endswith((";", "begin", ")")) or CONDITION.match(code)):
+            continue
+        spot = regions(code)
+        if not spot:
+            continue
+        kind, lo, hi = spot[:3]
+        name = spot[3] if kind == "assign" else ""
+        control = kind == "if" or bool(CONTROL.search(name.split(".")[-1].lower()))
+        operators = [label for label, op in OPERATORS.items() if op(code, kind, lo, hi, name) not in (None, code)]
+        if operators:
+            found.append((number, code, "control" if control else "data", operators))
+    return found
+
+
+# Shuffle with shuf from a stream seeded by the draw seed and a label
+def shuffle(items, seed, label):
+    with tempfile.NamedTemporaryFile() as source:
+        for block in range(4096):
+            source.write(hashlib.sha256(("%s:%s:%d" % (seed, label, block)).encode()).digest())
+        source.flush()
+        out = subprocess.run(["shuf", "--random-source=" + source.name], input="\n".join(items) + "\n",
+                             capture_output=True, text=True, check=True).stdout
+    return out.splitlines()
+
+
+def read_table():
+    if not TABLE.exists():
+        return HEADER, []
+    lines = TABLE.read_text().splitlines()
+    header = "".join(line + "\n" for line in lines if line.startswith("#"))
+    rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines
+            if line and not line.startswith("#") and not line.startswith("id\t")]
+    return header, rows
+
+
+def write_table(header, rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    text = header + "\t".join(COLUMNS) + "\n"
+    text += "".join("\t".join(row[c] for c in COLUMNS) + "\n" for row in rows)
+    TABLE.write_text(text)
+
+
+def draw(args):
+    header, rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": {}, "data": {}}
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl").glob("fhd_%s*.sv" % unit)):
+            if path.stem.endswith("_pkg") or path.stem.endswith("_if"):
+                continue
+            file = str(path.relative_to(ROOT))
+            for number, code, klass, operators in candidates(path):
+                if (file, str(number)) not in taken:
+                    pool[klass]["%s:%d" % (file, number)] = (unit, code, operators)
+    print("draw: seed %s, %d control and %d data lines" % (args.seed, len(pool["control"]), len(pool["data"])))
+
+    # Draw half of the lines from each class and pick each one's operator
+    number = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for klass, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        for key in shuffle(sorted(pool[klass]), args.seed, klass)[:count]:
+            file, line = key.split(":")
+            unit, code, operators = pool[klass][key]
+            operator = shuffle(operators, args.seed, key)[0]
+            kind, lo, hi, *name = regions(code)
+            new = OPERATORS[operator](code, kind, lo, hi, name[0] if name else "")
+            stem = Path(file).stem
+            test = UNITS[unit] or TOP_TESTS.get(stem, TOP_DEFAULT)
+            rows.append(dict(id="m%02d" % number, unit=unit, file=file, line=line, old=code, new=new,
+                             operator=operator, test=test, waiver="-", **{"class": klass}))
+            print("draw: m%02d %s %s %s:%s %s" % (number, unit, klass, file, line, operator))
+            number += 1
+    write_table(header + "# Draw with seed %s\n" % args.seed, rows)
+    return 0
+
+
+# Build one copy with the row applied and run its test
+def run_row(row, work, tests, timeout):
+    copy = work / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    files = subprocess.run(["git", "ls-files", "-z"], cwd=ROOT, capture_output=True, check=True).stdout
+    subprocess.run(["rsync", "-a", "--from0", "--files-from=-", "./", str(copy / "src")],
+                   cwd=ROOT, input=files, check=True)
+    source = copy / "src"
+    log = open(copy / "log", "w")
+
+    # Apply the row, at its line or where its text moved to
+    if row["old"] != "-":
+        path = source / row["file"]
+        lines = path.read_text().split("\n")
+        places = [n for n, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+        index = int(row["line"]) - 1
+        if index not in places:
+            if len(places) != 1:
+                return "line gone", ""
+            index = places[0]
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        path.write_text("\n".join(lines))
+
+    # Build the row's bench or the top-level testbench
+    build = copy / "build"
+    bench = row["test"].startswith("unit/")
+    if bench:
+        make = ["make", "-s", "-C", str(source / "dv" / row["test"]), "BUILD=%s" % build, "JOBS=2"]
+    else:
+        make = ["make", "-s", "-C", str(source), "tb", "BUILD=%s" % build, "JOBS=2"]
+    if subprocess.run(make + (["build"] if bench else []), stdout=log, stderr=log, timeout=1800).returncode:
+        return "no build", ""
+    if bench:
+        command = make + ["run"]
+    else:
+        name, seed = row["test"].split()
+        command = [str(build / "tb/Vfhd_tb"), "+test=" + name, "+seed=" + seed, "+verilator+seed+" + seed,
+                   "+verilator+rand+reset+2", "+ram_seed=" + seed] + tests.get(row["test"], [])
+    start = log.tell()
+    try:
+        status = subprocess.run(command, stdout=log, stderr=log, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return "time-out", ""
+    log.close()
+    text = (copy / "log").read_text(errors="replace")[start:]
+    summary = re.findall(r"^(?:\w+: )?\d+ passed, (\d+) failed", text, re.M)
+    if status == 0 and summary and summary[-1] == "0":
+        return "survived", ""
+    found = re.search(r"^.*(FAIL|ERROR|Error|Assertion|watchdog|timeout after).*$", text, re.M)
+    if not found:
+        return "failed unchecked", ""
+    return "killed", found.group(0).strip()[:100]
+
+
+def run(args):
+    header, rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    rows.append(dict(id="base_top", old="-", test=TOP_DEFAULT, waiver="-"))
+    rows += [dict(id="base_" + bench[5:], old="-", test=bench, waiver="-") for bench in set(UNITS.values()) if bench]
+    tests = {}
+    for line in (ROOT / "dv/tests/tests.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and not fields[0].startswith("#"):
+            tests.setdefault(" ".join(fields[:2]), fields[2:])
+
+    # Build with light C++ optimization, which changes the speed of a run but never its result
+    work = Path(args.build).resolve() / "mutants"
+    wrapper = work / "bin/verilator"
+    wrapper.parent.mkdir(parents=True, exist_ok=True)
+    wrapper.write_text('#!/bin/sh\nexec %s "$@" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"\n'
+                       % shutil.which("verilator"))
+    wrapper.chmod(0o755)
+    import os
+    os.environ["PATH"] = "%s:%s" % (wrapper.parent, os.environ["PATH"])
+
+    started = time.time()
+    print("mutants: %d rows, %d at once" % (len(rows), args.jobs), flush=True)
+
+    def one(row):
+        try:
+            result, why = run_row(row, work, tests, args.timeout)
+        except subprocess.TimeoutExpired:
+            result, why = "build time-out", ""
+        print("mutant %s %s %s %s (%.0f s)" % (row["id"], result, row["test"], why, time.time() - started), flush=True)
+        return result
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(one, rows))
+
+    failed = 0
+    for row, result in zip(rows, results):
+        base = row["id"].startswith("base_")
+        good = result == "survived" if base else result in ("killed", "no build", "line gone") or row["waiver"] != "-"
+        if not good:
+            failed += 1
+            print("mutants: %s %s, %s" % (row["id"], result, "the unchanged test must pass" if base else "neither killed nor waived"))
+        elif result in ("no build", "line gone"):
+            print("mutants: %s %s, the row leaves the table" % (row["id"], result))
+    print("mutants: %.0f s in all" % (time.time() - started))
+    print("%d passed, %d failed" % (len(rows) - failed, failed))
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw RTL mutants and run them against their tests")
+    modes = parser.add_subparsers(dest="mode", required=True)
+    draw_parser = modes.add_parser("draw", help="draw rows and add them to the table")
+    draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--count", type=int, default=30)
+    list_parser = modes.add_parser("list", help="print every candidate line")
+    run_parser = modes.add_parser("run", help="apply each row to a copy and run its test")
+    run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--build", default=str(ROOT / "build"))
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one test run, s")
+    args = parser.parse_args()
+    if args.mode == "list":
+        for unit in UNITS:
+            for path in sorted((ROOT / "rtl").glob("fhd_%s*.sv" % unit)):
+                for number, code, klass, operators in candidates(path):
+                    print("%s:%d\t%s\t%s\t%s" % (path.name, number, klass, ",".join(operators), code))
+        return 0
+    return draw(args) if args.mode == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
