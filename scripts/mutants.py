@@ -3,6 +3,7 @@
 
 import argparse
 import hashlib
+import os
 import re
 import shutil
 import subprocess
@@ -254,121 +255,192 @@ def draw(args):
     return 0
 
 
-# Build one copy with the row applied and run its test
-def run_row(row, work, tests, timeout):
+# Verilate into a side folder, copy over only the files whose text changed and compile. A copy
+# seeded with the unchanged build then recompiles only the code of the changed module.
+def verilate(real, args):
+    last = lambda flag, default: args[len(args) - 1 - args[::-1].index(flag) + 1] if flag in args else default
+    mdir, jobs, top = last("-Mdir", "obj_dir"), last("-j", "1"), last("--top-module", "")
+    flags = [flag for index, arg in enumerate(args) if arg == "-MAKEFLAGS" for flag in args[index + 1].split()]
+    fresh = mdir.rstrip("/") + ".fresh"
+    shutil.rmtree(fresh, ignore_errors=True)
+    command = [real] + [word for arg in args for word in (["--cc", "--exe", "--main"] if arg == "--binary" else [arg])]
+    if subprocess.run(command + ["-Mdir", fresh]).returncode:
+        return 1
+    Path(mdir).mkdir(parents=True, exist_ok=True)
+    subprocess.run(["rsync", "-rc", fresh + "/", mdir + "/"], check=True)
+    make = ["make", "-C", mdir, "-f", "V%s.mk" % top, "-j", jobs] + flags + OPTIMIZE
+    return subprocess.run(make, stdout=subprocess.DEVNULL).returncode
+
+
+# Light C++ optimization changes how fast a test runs, never its result
+OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+
+# Benches whose unchanged build is quick go first, so their rows start while the others build
+ORDER = ["unit/trie", "unit/acl", "unit/aupd", "unit/rupd", "top"]
+
+
+def bench_of(row):
+    return row["test"] if row["test"].startswith("unit/") else "top"
+
+
+# Copy the tracked files, apply the row and build its bench on top of a copy of an earlier build
+def prepare(row, work, jobs, earlier):
     copy = work / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
+    (copy / "src").mkdir(parents=True)
     files = subprocess.run(["git", "ls-files", "-z"], cwd=ROOT, capture_output=True, check=True).stdout
     subprocess.run(["rsync", "-a", "--from0", "--files-from=-", "./", str(copy / "src")],
                    cwd=ROOT, input=files, check=True)
-    source = copy / "src"
-    log = open(copy / "log", "w")
+    source, build, log = copy / "src", copy / "build", open(copy / "log", "w")
 
-    # Apply the row, at its line or where its text moved to
-    if row["old"] != "-":
+    # Apply the row at its line, or where its text moved to
+    if row.get("old", "-") != "-":
         path = source / row["file"]
         lines = path.read_text().split("\n")
         places = [n for n, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
         index = int(row["line"]) - 1
         if index not in places:
             if len(places) != 1:
-                return "line gone", ""
+                return None, "line gone"
             index = places[0]
         lines[index] = lines[index].replace(row["old"], row["new"], 1)
         path.write_text("\n".join(lines))
+    if earlier.is_dir():
+        target = build / "tb" if bench_of(row) == "top" and earlier.name == "tb" else build
+        shutil.copytree(earlier, target, symlinks=True)
 
-    # Build the row's bench or the top-level testbench
-    build = copy / "build"
-    bench = row["test"].startswith("unit/")
-    if bench:
-        make = ["make", "-s", "-C", str(source / "dv" / row["test"]), "BUILD=%s" % build, "JOBS=2"]
+    bench = bench_of(row)
+    if bench == "top":
+        make = ["make", "-s", "-C", str(source), "tb", "BUILD=%s" % build, "JOBS=%d" % jobs]
     else:
-        make = ["make", "-s", "-C", str(source), "tb", "BUILD=%s" % build, "JOBS=2"]
-    if subprocess.run(make + (["build"] if bench else []), stdout=log, stderr=log, timeout=1800).returncode:
-        return "no build", ""
-    if bench:
-        command = make + ["run"]
-    else:
+        make = ["make", "-s", "-C", str(source / "dv" / bench), "build", "BUILD=%s" % build, "JOBS=%d" % jobs]
+    if subprocess.run(make, stdout=log, stderr=log, timeout=3600).returncode:
+        return None, "no build"
+    return (copy, source, build, log), None
+
+
+# Run the row's test and sort the outcome
+def run_test(row, prepared, tests, timeout):
+    copy, source, build, log = prepared
+    if bench_of(row) == "top":
         name, seed = row["test"].split()
         command = [str(build / "tb/Vfhd_tb"), "+test=" + name, "+seed=" + seed, "+verilator+seed+" + seed,
                    "+verilator+rand+reset+2", "+ram_seed=" + seed] + tests.get(row["test"], [])
+    else:
+        command = ["make", "-s", "-C", str(source / "dv" / row["test"]), "run", "BUILD=%s" % build, "JOBS=2"]
+    log.flush()
     start = log.tell()
     try:
         status = subprocess.run(command, stdout=log, stderr=log, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return "time-out", ""
     log.close()
-    text = (copy / "log").read_text(errors="replace")[start:]
+    text = Path(log.name).read_text(errors="replace")[start:]
     summary = re.findall(r"^(?:\w+: )?\d+ passed, (\d+) failed", text, re.M)
     if status == 0 and summary and summary[-1] == "0":
         return "survived", ""
     found = re.search(r"^.*(FAIL|ERROR|Error|Assertion|watchdog|timeout after).*$", text, re.M)
-    if not found:
-        return "failed unchecked", ""
-    return "killed", found.group(0).strip()[:100]
+    return ("killed", found.group(0).strip()[:120]) if found else ("failed unchecked", "")
 
 
 def run(args):
     header, rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    rows.append(dict(id="base_top", old="-", test=TOP_DEFAULT, waiver="-"))
-    rows += [dict(id="base_" + bench[5:], old="-", test=bench, waiver="-") for bench in set(UNITS.values()) if bench]
+    benches = sorted({bench_of(row) for row in rows}, key=ORDER.index)
     tests = {}
     for line in (ROOT / "dv/tests/tests.txt").read_text().splitlines():
         fields = line.split()
         if fields and not fields[0].startswith("#"):
             tests.setdefault(" ".join(fields[:2]), fields[2:])
 
-    # Build with light C++ optimization, which changes the speed of a run but never its result
+    # Put the side-folder build in front of Verilator
     work = Path(args.build).resolve() / "mutants"
     wrapper = work / "bin/verilator"
     wrapper.parent.mkdir(parents=True, exist_ok=True)
-    wrapper.write_text('#!/bin/sh\nexec %s "$@" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"\n'
-                       % shutil.which("verilator"))
+    wrapper.write_text('#!/bin/sh\nexec %s %s verilate %s "$@"\n'
+                       % (sys.executable, Path(__file__).resolve(), shutil.which("verilator")))
     wrapper.chmod(0o755)
-    import os
     os.environ["PATH"] = "%s:%s" % (wrapper.parent, os.environ["PATH"])
-
     started = time.time()
-    print("mutants: %d rows, %d at once" % (len(rows), args.jobs), flush=True)
+    say = lambda text: print("%s (%.0f s)" % (text, time.time() - started), flush=True)
+
+    # Build each bench unchanged and run its tests there
+    def baseline(bench):
+        row = dict(id="base_" + bench.replace("unit/", ""), test=bench)
+        earlier = Path(args.build).resolve() / ("tb" if bench == "top" else bench.replace("unit/", "unit_"))
+        prepared, result = prepare(row, work, args.cores // 2 if bench == "top" else 2, earlier)
+        say("mutants: unchanged %s built%s" % (bench, ", " + result if result else ""))
+        return prepared is not None
 
     def one(row):
         try:
-            result, why = run_row(row, work, tests, args.timeout)
-        except subprocess.TimeoutExpired:
-            result, why = "build time-out", ""
-        print("mutant %s %s %s %s (%.0f s)" % (row["id"], result, row["test"], why, time.time() - started), flush=True)
+            if row["id"].startswith("base_"):
+                copy = work / row["id"]
+                log = open(copy / ("log_" + row["test"].replace("/", "_").replace(" ", "_")), "w")
+                prepared, result = (copy, copy / "src", copy / "build", log), None
+            else:
+                base = work / ("base_" + bench_of(row).replace("unit/", "")) / "build"
+                prepared, result = prepare(row, work, 2, base)
+            why = ""
+            if prepared:
+                result, why = run_test(row, prepared, tests, args.timeout)
+                if not row["id"].startswith("base_"):
+                    shutil.rmtree(prepared[2], ignore_errors=True)
+        except (OSError, subprocess.SubprocessError) as error:
+            result, why = "not run", str(error)
+        if row["id"].startswith("base_"):
+            say("mutants: unchanged %s %s" % (row["test"], "passed" if result == "survived" else result))
+        else:
+            say("mutant %s %s %s:%s %s %s" % (row["id"], result, row["file"], row["line"], row["test"], why))
         return result
 
+    # Build each bench unchanged first. A row waits for the unchanged build of its bench.
+    print("mutants: %d rows, benches %s, %d at once" % (len(rows), " ".join(benches), args.jobs), flush=True)
+    checks = [dict(id="base_" + bench.replace("unit/", ""), test=name) for bench in benches
+              for name in sorted({row["test"] for row in rows if bench_of(row) == bench})]
+    queue = checks + sorted(rows, key=lambda row: ORDER.index(bench_of(row)))
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(one, rows))
+        built = {bench: pool.submit(baseline, bench) for bench in benches}
+        waiting = [pool.submit(lambda row: one(row) if built[bench_of(row)].result() else "not run", row)
+                   for row in queue]
+        results = {row["id"] + row["test"]: future.result() for row, future in zip(queue, waiting)}
 
+    # Every unchanged test must pass and every row must be killed, gone or waived
     failed = 0
-    for row, result in zip(rows, results):
+    for row in checks + rows:
+        result = results.get(row["id"] + row["test"], "not run, its bench does not build")
         base = row["id"].startswith("base_")
-        good = result == "survived" if base else result in ("killed", "no build", "line gone") or row["waiver"] != "-"
-        if not good:
+        if base and result != "survived":
+            print("mutants: unchanged %s %s, so no row of its bench counts" % (row["test"], result))
+            failed += 1 + sum(bench_of(other) == bench_of(row) for other in rows)
+        elif not base and result not in ("killed", "no build", "line gone") and row["waiver"] == "-":
+            print("mutants: %s %s, neither killed nor waived" % (row["id"], result))
             failed += 1
-            print("mutants: %s %s, %s" % (row["id"], result, "the unchanged test must pass" if base else "neither killed nor waived"))
-        elif result in ("no build", "line gone"):
+        elif not base and result in ("no build", "line gone"):
             print("mutants: %s %s, the row leaves the table" % (row["id"], result))
-    print("mutants: %.0f s in all" % (time.time() - started))
-    print("%d passed, %d failed" % (len(rows) - failed, failed))
+        elif not base and result != "killed":
+            print("mutants: %s %s, waived: %s" % (row["id"], result, row["waiver"]))
+    say("mutants: done")
+    print("%d passed, %d failed" % (len(rows) + len(checks) - failed, failed))
     return 1 if failed else 0
 
 
 def main():
+    if sys.argv[1:2] == ["verilate"]:
+        return verilate(sys.argv[2], sys.argv[3:])
     parser = argparse.ArgumentParser(description="Draw RTL mutants and run them against their tests")
     modes = parser.add_subparsers(dest="mode", required=True)
     draw_parser = modes.add_parser("draw", help="draw rows and add them to the table")
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--count", type=int, default=30)
-    list_parser = modes.add_parser("list", help="print every candidate line")
+    modes.add_parser("list", help="print every candidate line")
     run_parser = modes.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--build", default=str(ROOT / "build"))
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=4, help="rows at once, two build threads each")
+    run_parser.add_argument("--cores", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one test run, s")
     args = parser.parse_args()
     if args.mode == "list":
