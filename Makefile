@@ -51,13 +51,13 @@ clean:
 	rm -rf $(BUILD)
 
 # Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each built in its own copy with two
-# build threads. A copy starts from the testbench builds of make test, if present, and recompiles
-# only the code that its fault changes. The target fails when a row is neither killed nor waived.
+# build threads. A copy starts from an unchanged build of its testbench and recompiles only the
+# code that its fault changes. The target fails when a row is neither killed nor waived.
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 
 .PHONY: mutants
-mutants: tb
-	scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) --cores $(JOBS)
+mutants:
+	scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Synthesize the full-size design with the OpenROAD flow (outside CI)
 NUM_CORES ?= $(JOBS)

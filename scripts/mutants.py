@@ -307,8 +307,7 @@ def prepare(row, work, jobs, earlier):
         lines[index] = lines[index].replace(row["old"], row["new"], 1)
         path.write_text("\n".join(lines))
     if earlier.is_dir():
-        target = build / "tb" if bench_of(row) == "top" and earlier.name == "tb" else build
-        shutil.copytree(earlier, target, symlinks=True)
+        shutil.copytree(earlier, build, symlinks=True)
 
     bench = bench_of(row)
     if bench == "top":
@@ -369,8 +368,10 @@ def run(args):
     # Build each bench unchanged and run its tests there
     def baseline(bench):
         row = dict(id="base_" + bench.replace("unit/", ""), test=bench)
-        earlier = Path(args.build).resolve() / ("tb" if bench == "top" else bench.replace("unit/", "unit_"))
-        prepared, result = prepare(row, work, args.cores // 2 if bench == "top" else 2, earlier)
+        # Start from the unit bench builds of make test, which also use two jobs. The top-level
+        # build of make test uses more jobs and so groups its C++ files differently.
+        earlier = Path(args.build).resolve() / bench.replace("unit/", "unit_")
+        prepared, result = prepare(row, work, 2, earlier)
         say("mutants: unchanged %s built%s" % (bench, ", " + result if result else ""))
         return prepared is not None
 
@@ -440,7 +441,6 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--build", default=str(ROOT / "build"))
     run_parser.add_argument("--jobs", type=int, default=4, help="rows at once, two build threads each")
-    run_parser.add_argument("--cores", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one test run, s")
     args = parser.parse_args()
     if args.mode == "list":
