@@ -49,6 +49,14 @@ test: tb
 clean:
 	rm -rf $(BUILD)
 
+# Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each built in its own copy with two
+# build threads. A copy starts from an unchanged build of its testbench and recompiles only the
+# code that its fault changes. The target fails when a row is neither killed nor waived.
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+
+mutants:
+	scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS)
+
 # Prove the SymbiYosys properties at small sizes; anything but PASS fails
 FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_PARALLEL ?= 4
@@ -128,7 +136,6 @@ COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_PATH := $(CURDIR)/dv/coverage/bin:$(PATH)
 COVERAGE_FILES := $(wildcard dv/coverage/*.sv)
 COVERAGE_DEPS := $(COVERAGE_FILES) dv/coverage/fhd_coverage.vlt dv/coverage/bin/verilator
-
 $(COVERAGE_DIR)/tb/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f $(COVERAGE_DEPS)
 	@mkdir -p $(COVERAGE_DIR)/tb
 	@echo "coverage: building the testbench with coverage, log $(COVERAGE_DIR)/tb/build.log"
@@ -136,7 +143,6 @@ $(COVERAGE_DIR)/tb/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f $(COV
 	  -f rtl/fhd.f $(CHK_FILES) $(TB_FILES) $(COVERAGE_FILES) -Idv/tb -Idv/tests -I. \
 	  --top-module fhd_tb -Mdir $(COVERAGE_DIR)/tb -o Vfhd_tb > $(COVERAGE_DIR)/tb/build.log 2>&1 \
 	  || { tail -40 $(COVERAGE_DIR)/tb/build.log; exit 1; }
-
 coverage: $(COVERAGE_DIR)/tb/Vfhd_tb
 	@rm -rf $(COVERAGE_DIR)/data && mkdir -p $(COVERAGE_DIR)/data
 	@echo "coverage: running the CI suite, data in $(COVERAGE_DIR)/data"
