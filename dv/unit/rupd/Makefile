@@ -39,8 +39,9 @@ ALLOC := \
 	$(CURDIR)/fhd_alloc_tb.sv
 
 # The benches spend most of their build in the C++ compiler, so the code that runs once is
-# compiled without optimization
-VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
+# compiled without optimization, and the C++ is split finely so that a one-line change
+# recompiles little
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -O2 --output-split 4000 \
 	--x-assign unique --x-initial unique \
 	-MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	-Wno-fatal -Wno-lint -Wno-style
