@@ -1,93 +1,114 @@
 Design review findings
 ======================
 
-The plan of Figurehead-FIB was reviewed against its requirements before the RTL was written, by working concrete cases through it: operations that meet on the same state, full tables, errors and resets in mid-operation, and the budgets recomputed. A second set of cases came from a later reading of the plan, and a third from the changes that added the level-7 /48 bitmap, the registered memory tiles and the stash mask copies. Each finding that held is listed below with its fix and the test or run that covers it. Tests named in backquotes run in ``make test`` unless the row says otherwise.
+The plan of Figurehead-FIB was reviewed against its requirements before the RTL was written, by working concrete cases through it: operations that meet on the same state, full tables, errors and resets in mid-operation, and the budgets recomputed. A second set of cases came from a later reading of the plan, and a third from the changes that added the level-7 /48 bitmap, the registered memory tiles and the stash mask copies. Each finding that held is listed below with its fix, the test or run that covers it, and that test's current result. Tests named in backquotes run in ``make test`` unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 30 32
+   :widths: 28 7 26 22 17
 
    * - Failing case
      - Severity
      - Fix, or reason for none
      - Test or run
+     - Current result
    * - A route insert publishes a node, and a /0 replace about 15 cycles later rewrites a result word in place. A lookup that read the old node before the insert and the result memory after the replace returns the new /0 next hop, which no table state held. A host or ACL insert followed by a route replace does the same.
      - High
      - Publishing writes of successive commands are at least 48 cycles apart (``fhd_ctl`` fence), so a lookup overlaps at most one. The scoreboard checks each whole result against one table state.
      - ``route_corners`` (route insert then /0 replace, host insert then /0 replace, ACL insert then route replace, lookups in every ready cycle), ``acl_host_order``, the fence assertion in ``fhd_ctl_chk``
+     - Pass. The fence is also proved by ``make formal`` (fhd_ctl_order).
    * - With the result pool full, an insert gets NO_SPACE and a following delete of a route from a 32-entry array also fails, because it needs a fresh block of the next smaller class. Software can no longer free space.
      - High
      - One reserve block per size class in pools 1 to 11, for deletes only, refilled from the delete's own released block. NO_SPACE is an insert-only status.
      - ``route_alloc_limits`` (deletes from arrays of every class after NO_SPACE), the ``dv/unit/rupd`` small-pool test, the no-NO_SPACE-on-delete assertion in ``fhd_alloc_chk``
+     - Pass
    * - With class 10 empty, a 9-entry array receives a 12-word block. Freed later as class 10 (its size follows from the bitmaps), two words are lost, and under churn every pool leaks.
      - High
      - Split on fallback: the head goes to the request and the tail back to the free lists in class-sized pieces. Free, allocated, deferred and reserve words always add up to the pool size.
      - Word-balance assertion in ``fhd_alloc_chk``, ``route_churn`` (POOL_FREE against words in use computed from the table), the allocator bench in ``dv/unit/rupd``
+     - Pass. Word balance and single ownership also proved to depth 12 by ``make formal`` (fhd_alloc_own).
    * - Tuple 1 gets an IPv4 mask, then tuple 0 an IPv6 mask, then rules go into both on the same row. The IPv6 rule overwrites the IPv4 rule or is decoded as one.
      - High
      - An IPv6 mask on tuple 2k claims 2k + 1. TUPLE_BUSY if 2k + 1 is configured or used, BAD_TUPLE for commands naming 2k + 1 while 2k is IPv6 and for IPv6 masks on odd tuples.
      - ``tuple_rules``, ``tuple_change``
+     - Pass
    * - With every level-0 root in use, the last IPv6 route of a VRF is deleted and a new one inserted at once. The freed root is still in the deferred-free queue, so the insert gets NO_SPACE with room in the table.
      - Medium
      - Before reporting NO_SPACE, wait for the deferred-free queue to release blocks of the pool and try again.
      - ``route_alloc_limits`` (level 0 full, delete and re-insert at once), ``dv/unit/rupd``
+     - Pass
    * - Two ACL rules with the same masked key and different port-range references. The second insert gets EXISTS, and a delete cannot say which rule it means.
      - High
      - A rule is identified by tuple, masked key and both range references, and the delete carries them. At most four such rules fit one tuple's buckets and the rest go to the stash.
      - ``acl_ranges``, ``acl_ranges_delete``
+     - Pass
    * - On the plan's first capacity mix, IPv6 routes placed at random under a /32 need far more level-7 and level-1 nodes than the memories hold.
      - High
      - The length mix and clustering rule are fixed before sizing, with consecutive assignment inside clusters, and level sizes follow measured pool use. Level 1 was enlarged.
      - The capacity test (``make capacity``), outside CI. See the README for the figures measured.
+     - Not met at 96 bits per route: 100.54 at the declared sizes. Full-scale runs not completed (see the README's known issues).
    * - A random-order bulk load leaves many blocks stranded on the small size-class lists, about 70,000 result words.
      - Medium
      - Not fixed, because merging free blocks needs per-word tags or relocation. Stranding is measured and reported.
      - The capacity test (``make capacity``), outside CI
+     - Measured at 10 percent scale only: no refusal, stranded words reported
    * - At 85 percent ACL occupancy the eight IPv4 tuples hold 8,704 rules, more than a 13-bit rule ID can name.
      - Medium
      - 14-bit rule ID and 183-bit slots.
      - ``acl_occupancy`` and ``acl_fill`` with unique rule IDs
+     - Pass: 87.3 percent (IPv4) and 86.8 percent (IPv6) at the first spill
    * - Priority resolve over 96 candidates needs seven compare levels, and three 2.78 ns stages hold only six.
      - Low
      - Resolve takes several cycles after the compare (three since the stash is reduced to four candidates while the rows are read), and the latency stays within the limit.
      - ``make synth`` at 360 MHz (see the README for its slack)
+     - SYNTH_RESULT
    * - An ACL rule of an IPv4 tuple whose mask keeps only protocol and port also matches an IPv6 packet with the same protocol and port, because the masked addresses are zero on both sides. A host route likewise matches an IPv4 key whose padded address equals it.
      - High
      - A tuple's rules, in the memories and in the stash, match only keys of the tuple's family, and a host route matches only IPv6 keys.
      - ``acl_ranges`` (family isolation), ``host_vs_prefix``
+     - Pass
    * - Each insert-delete flap of a route in a 7-route node takes 8 fresh words from the bump region and leaves a 7-word and a 1-word free block, because the delete takes the reserve and the old block is split to refill it. About 9,000 flaps empty the bump region, and later inserts get NO_SPACE with most of the pool free.
      - High
      - Deletes take ordinary free blocks first and the reserve only when none fits. Released blocks return whole to their class, and a request waits for a block of its exact class that is about to be released instead of taking fresh words.
      - The 2,000-flap loop in ``dv/unit/rupd`` (no bump growth, POOL_FREE back to its start), ``route_churn`` (fails on any NO_SPACE)
+     - Pass
    * - With the stated length mix at the full rated 327,680 routes, the expected node count exceeds the rows of the node memories and the 28.3 Mbit budget, so banks tuned at 90 percent load could refuse routes below the rating.
      - High
      - Level-7 nodes carry a /48 bitmap, so a /48 no longer takes a level-8 node, and the memories are sized from the peak pool use of a full prefix-order load.
      - The capacity test (``make capacity``), outside CI, and ``capacity_small`` in CI. See the README for the figures and their status.
+     - Not met at 96 bits per route: 100.54 at the declared sizes (see the README's known issues)
    * - Near 85 percent ACL occupancy a random walk of 32 moves fails in a few percent of inserts, so several rules spill to the stash before the target, and a host-table fill to its rating can meet TABLE_FULL.
      - Medium
      - The search is breadth-first from both buckets over at most 128 buckets, with paths of at most 32 moves, and a free flag per ACL bucket lets it recognize a free bucket without reading it. Without the flags one IPv6 fill spilled at 84.5 percent.
      - ``acl_occupancy``, ``acl_fill``, the fills of ``dv/unit/aupd`` (eight seeds, 85.5 to 89.4 percent, and a host fill to 32,768 routes without TABLE_FULL)
+     - Pass
    * - Result pool full, no free block of class 4 or larger. A delete shrinks a 5-entry array to 4 and takes reserve class 4, and its class-5 block is released to list 5. An insert growing 3 to 4 entries splits that block. The next 5-to-4 delete finds no class-4 block, an empty reserve and no release queued, and waits for ever.
      - High
      - A delete that takes reserve class k marks the block it unlinks, and on release that block's first k-class words refill the reserve and the rest go to the free lists.
      - ``alloc_reserve_refill`` (this sequence at a full pool, the second delete completing OK), the reserve assertions in ``fhd_alloc_chk``
+     - Pass. Refill timing also proved to depth 68 by ``make formal`` (fhd_alloc_release).
    * - Memories sized at the prefix-order peak. A random-order load of the same table strands many small blocks, so inserts get NO_SPACE below the rating.
      - Medium
      - The rated capacity is stated for the documented mix loaded in prefix order. Random-order and churn loads at 90 percent are measured, and a refusal is listed. No merging is added.
      - ``make capacity`` (random-order and churn phases print the figure, stranded words and refusals), outside CI
+     - Measured at 10 percent scale only: no refusal
    * - The result pool's only free block is of class 127. An insert takes a one-entry result block, splitting the 127, and then fails at level 8. It completes NO_SPACE with the tables unchanged, but the 127-word run is gone and a later 126-to-127 insert is refused.
      - Low
      - An insert asks the allocator whether every pool can supply its block before it takes or splits anything.
      - ``alloc_check_first`` (the sequence above through commands, every POOL_FREE read back after the refusal, then the large insert)
+     - Pass (on node pools 9 and 10, see the README's known issues)
    * - The host ways have 10,240 rows. A sweep that wrote only in the update cycle would take 61,440 cycles, and an access in the first cycle after the stated sweep end would be refused.
      - Low
      - The sweep owns every cycle of the swept memories, 10,240 cycles in all.
      - ``reset_traffic`` (an access on every port in the first cycle after each sweep), the swept-row read assertion in ``fhd_bank_chk``
+     - Pass
    * - Synthesis at full size found update-engine logic running through the port multiplexers to the pins of the result memory's 180 tiles in one cycle (slow-corner slack -3,928 ps before placement).
      - High
      - Every memory registers its requests in copies beside each group of at most eight tiles and registers read data per group, with the port multiplexer in front. The lookup latency grows from 40 to 43 cycles, and each trie level keeps three.
      - ``make synth``, outside CI (see the README)
+     - SYNTH_RESULT2
    * - The 64-entry stash selected its tuple's 312-bit mask through an eight-way multiplexer per entry and was about half of all logic.
      - Medium
      - Each stash entry keeps its own copy of its tuple's mask, written with the entry. The copy stays exact because a mask changes only while its tuple is empty.
      - ``dv/unit/acl`` (mask copies checked), ``make synth`` (stash cell count)
+     - STASH_RESULT
