@@ -1,9 +1,12 @@
 # Figurehead-FIB timing constraints, ASAP7 units (ps)
-current_design fhd_top
 
 # Clock, 360 MHz
 set clk_period 2778
-create_clock -name clk -period $clk_period [get_ports clk]
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] == 0} {
+  error "constraints.sdc: the top has no clk port"
+}
+create_clock -name clk -period $clk_period $clock_port
 
 # Port budgets
 #
@@ -18,46 +21,33 @@ set io_max [expr {0.30 * $clk_period}]
 set io_min [expr {0.05 * $clk_period}]
 set hold_min [expr {-0.05 * $clk_period}]
 
-# Reset comes from a synchronizer register of the neighbour, like any other input
-set reset_port [get_ports rst_n]
-
-set key_inputs [get_ports {key_valid key_tag* key_vrf* key_family key_src* key_dst* key_proto*
-  key_sport* key_dport* key_dscp*}]
-set cmd_inputs [get_ports {s_cmd_tvalid s_cmd_tdata* s_cmd_tlast m_cpl_tready}]
-set reg_inputs [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid
-  s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid s_axil_araddr* s_axil_arprot*
-  s_axil_rready}]
-
-set key_outputs [get_ports {key_ready res_valid res_tag* res_route_hit res_host_hit
-  res_next_hop* res_acl_hit res_acl_action* res_acl_rule*}]
-set cmd_outputs [get_ports {s_cmd_tready m_cpl_tvalid m_cpl_tdata* m_cpl_tlast}]
-set reg_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp*
-  s_axil_arready s_axil_rvalid s_axil_rdata* s_axil_rresp* irq}]
+# Every port but the clock meets the neighbour's registers, reset (rst_n) included
+set inputs {}
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk"} {
+    lappend inputs $port
+  }
+}
+set outputs [all_outputs]
 
 # Input delays
-foreach group [list $reset_port $key_inputs $cmd_inputs $reg_inputs] {
-  set_input_delay -max $io_max -clock clk $group
-  set_input_delay -min $io_min -clock clk $group
-}
+set_input_delay -max $io_max -clock clk $inputs
+set_input_delay -min $io_min -clock clk $inputs
 
 # Output delays
-foreach group [list $key_outputs $cmd_outputs $reg_outputs] {
-  set_output_delay -max $io_max -clock clk $group
-  set_output_delay -min $hold_min -clock clk $group
-}
+set_output_delay -max $io_max -clock clk $outputs
+set_output_delay -min $hold_min -clock clk $outputs
 
 # Port loads and drives
-set_load 10.0 [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $reset_port $key_inputs $cmd_inputs \
-  $reg_inputs]
+set_load 10.0 $outputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 
-# Refuse a port that no group above covers
+# Refuse a port that neither list above covers
 set covered {}
-foreach port [concat $reset_port $key_inputs $cmd_inputs $reg_inputs $key_outputs $cmd_outputs \
-    $reg_outputs] {
+foreach port [concat $inputs $outputs] {
   lappend covered [get_name $port]
 }
-foreach port [concat [all_inputs] [all_outputs]] {
+foreach port [get_ports *] {
   set name [get_name $port]
   if {$name ne "clk" && [lsearch -exact $covered $name] < 0} {
     error "constraints.sdc: port $name has no input or output delay"
