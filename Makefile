@@ -61,15 +61,21 @@ synth:
 	$(MAKE) -C $(SYN_WORK) $(FLOW_ARGS) FHD_REDUCED=0 WORK_HOME=$(SYN_WORK) synth
 	scripts/synth_report.sh $(SYN_WORK) fhd
 
-# Lay out the reduced-size build with the OpenROAD flow (outside CI)
-PNR_WORK := $(abspath $(BUILD))/pnr
+# Lay out the reduced-size build with the OpenROAD flow (outside CI), or one unit of it through
+# its flat-port wrapper (make pnr FHD_UNIT=res)
+FHD_UNIT ?=
+PNR_NICKNAME := fhd_reduced$(if $(FHD_UNIT),_$(FHD_UNIT))
+PNR_WORK := $(abspath $(BUILD))/pnr$(if $(FHD_UNIT),_$(FHD_UNIT))
 
 .PHONY: pnr gate
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	$(MAKE) -C $(PNR_WORK) $(FLOW_ARGS) FHD_REDUCED=1 WORK_HOME=$(PNR_WORK) finish
-	scripts/pnr_report.sh $(PNR_WORK) fhd_reduced
+	@test -z "$(FHD_UNIT)" || test -f syn/fhd_$(FHD_UNIT)_layout.sv || \
+	  { echo "pnr: no wrapper syn/fhd_$(FHD_UNIT)_layout.sv"; exit 1; }
+	$(MAKE) -C $(PNR_WORK) $(FLOW_ARGS) FHD_REDUCED=1 FHD_UNIT=$(FHD_UNIT) WORK_HOME=$(PNR_WORK) \
+	  finish
+	scripts/pnr_report.sh $(PNR_WORK) $(PNR_NICKNAME)
 
 # Simulate the reduced synthesized netlist: smoke test and reset from X (outside CI)
 gate:

@@ -1,11 +1,18 @@
 # OpenROAD flow configuration for fhd_top on ASAP7
 FHD_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 FHD_REDUCED ?= 0
+FHD_UNIT ?=
 
-export DESIGN_NAME = fhd_top
 export PLATFORM = asap7
-
 export VERILOG_FILES = $(addprefix $(FHD_ROOT)/,$(shell cat $(FHD_ROOT)/rtl/fhd.f))
+
+# Whole block, or one unit through its flat-port wrapper (FHD_UNIT=res)
+ifeq ($(FHD_UNIT),)
+export DESIGN_NAME = fhd_top
+else
+export DESIGN_NAME = fhd_$(FHD_UNIT)_layout
+export VERILOG_FILES += $(FHD_ROOT)/syn/fhd_$(FHD_UNIT)_layout.sv
+endif
 export SDC_FILE = $(FHD_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -31,12 +38,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Reduced-size build for layout, full size for synthesis alone
 ifeq ($(FHD_REDUCED),1)
-export DESIGN_NICKNAME = fhd_reduced
+export DESIGN_NICKNAME = fhd_reduced$(if $(FHD_UNIT),_$(FHD_UNIT))
 export VERILOG_DEFINES = -D FHD_REDUCED
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 else
-export DESIGN_NICKNAME = fhd
+export DESIGN_NICKNAME = fhd$(if $(FHD_UNIT),_$(FHD_UNIT))
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
 endif
