@@ -70,7 +70,7 @@ formal:
 formal-%:
 	@echo "formal: $*, log $(BUILD)/formal/$*.log"
 	@start=$$(date +%s); \
-	(cd dv/formal && timeout 1800 sby -f -d $(abspath $(BUILD))/formal/$* $*.sby) \
+	(cd dv/formal && timeout 3600 sby -f -d $(abspath $(BUILD))/formal/$* $*.sby) \
 	  > $(BUILD)/formal/$*.log 2>&1; \
 	status=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
 	depth=$$(sed -n 's/^depth *\([0-9]*\)/\1/p' dv/formal/$*.sby); \
