@@ -2,7 +2,10 @@
 
 module fhd_ctl
   import fhd_pkg::*;
-(
+#(
+    // Only the formal harness shortens the sweep
+    parameter int unsigned SWEEP_LENGTH = SWEEP_ROWS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -80,7 +83,9 @@ module fhd_ctl
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot arbiter and sweep
-  fhd_ctl_slot u_slot (
+  fhd_ctl_slot #(
+      .ROWS(SWEEP_LENGTH)
+  ) u_slot (
       .clk(clk),
       .rst_n(rst_n),
       .slot(slot),

@@ -2,7 +2,9 @@
 
 module fhd_ctl_slot
   import fhd_pkg::*;
-(
+#(
+    parameter int unsigned ROWS = SWEEP_ROWS
+) (
     input  logic                             clk,
     input  logic                             rst_n,
            fhd_slot_if.ctl                   slot,
@@ -13,7 +15,7 @@ module fhd_ctl_slot
 );
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(SLOT_PERIOD - 1);
-  localparam logic [SWEEP_ROW_W-1:0] LAST_ROW = SWEEP_ROW_W'(SWEEP_ROWS - 1);
+  localparam logic [SWEEP_ROW_W-1:0] LAST_ROW = SWEEP_ROW_W'(ROWS - 1);
 
   logic [PHASE_W-1:0] phase;
 

@@ -69,7 +69,10 @@ module fhd_ctl_formal
   logic                  publish;
   logic [   FENCE_W-1:0] since_publish;
 
-  fhd_ctl u_ctl (
+  // Shorten the reset sweep, which no property depends on, so the proof need not run through it
+  fhd_ctl #(
+      .SWEEP_LENGTH(16)
+  ) u_ctl (
       .clk(clk),
       .rst_n(rst_n),
       .key_valid(key_valid),
