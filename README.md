@@ -84,7 +84,7 @@ The formal jobs of `make formal` are these.
 | Job | Property | Engine | Depth |
 | --- | --- | --- | --- |
 | fhd_bank_grant | every bank update request granted within six cycles, no lookup in the update cycle | abc pdr | unbounded |
-| fhd_ctl_order | every received command completes exactly once, in order, within a bound, and publishing writes are at least 48 cycles apart given engines that publish only while the fence is open | abc pdr | unbounded |
+| fhd_ctl_order | every received command completes exactly once, in order, within a bound, and publishing writes are at least 48 cycles apart given engines that publish only while the fence is open, with the reset sweep shortened to 16 rows by a parameter that only the harness sets | abc pdr | unbounded |
 | fhd_rupd_fence | the route engine publishes only while the fence is open and only in the cycle its bank write is granted | smtbmc yices | 28 |
 | fhd_alloc_own, fhd_alloc_own_node | no word handed out twice while held or deferred, and free plus allocated plus deferred plus reserve words equal the pool size (result pool and level-4 pool, release delay and queue depth shortened to 4) | abc bmc3 | 12 |
 | fhd_alloc_release | no release before 64 cycles after the publishing write, and a drawn reserve class refilled exactly then | abc bmc3 | 68 |
@@ -102,7 +102,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Gate-level smoke test: the Verilator build of the mapped reduced netlist did not finish within 40 minutes, so the synthesized netlist has not passed the smoke test. The testbench also lacks the reduced sizes (sweep length, tuple and range-checker counts, reset pool figures) that the smoke test needs under `FHD_REDUCED`. The gate-level reset from unknown state passed in Icarus (`make gate`, reset): every control output low in reset and known in every cycle after it.
 - Timing not yet measured after placement: level 10's pointer feeds the result memory's request in the same cycle, and its address then fans out to 22 tile groups, which is likely the worst path. The request fan-out inside every deep memory and the slot broadcast to every bank are also unmeasured wires.
 - Mutants: `make mutants` has not been run end to end, so its run time is not known. The 30 rows were run once each through `scripts/mutants.py run`, 21 on the merged branch before the last allocator changes and the 9 route-update rows on the final RTL. Row m24 is waived because its line sits in a generate branch that no instance elaborates (an equivalence check with eqy passed only for small widths). Row m16's line moved and its text now occurs three times in `fhd_alloc.sv`, so the script counts it as gone, and no row was drawn in its place.
-- Formal: copy before clear of an ACL cuckoo move is checked only by the assertions of `fhd_aupd_chk` in simulation, not proved, because a harness cannot start `fhd_aupd` from a loaded table. The allocator ownership proofs are bounded at depth 12, follow one pool at a time, and model six link words. `fhd_ctl_order` took between 5 and 23 minutes on a loaded machine.
+- Formal: copy before clear of an ACL cuckoo move is checked only by the assertions of `fhd_aupd_chk` in simulation, not proved, because a harness cannot start `fhd_aupd` from a loaded table. The allocator ownership proofs are bounded at depth 12, follow one pool at a time, and model six link words.
 - Result-order check: no planted bug has yet shown the floor check firing on a result that is inside its completion window but below the floor. Of the three planted bugs in `dv/planted/planted.tsv`, `early_publish` (the publication fence forced open) is not caught by result_order, because no two publishing writes of that test came within one lookup of each other, so `make planted` fails. The fence itself is proved by `fhd_ctl_order` and asserted in `fhd_ctl_chk`.
 - Coverage gaps: one line and six branches of the RTL are not reached, the AXI4-Lite waits for late write data, a late `bready` and a late read-address accept, dispatch waiting for a busy engine, two else arms in `fhd_rupd` and one in `fhd_aupd_seq`.
 - The reserve-refill and check-first allocation tests run on node pools 9 and 10, not on the result pool, because filling the result pool through commands takes about 300,000 inserts.
