@@ -61,7 +61,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - Low
      - Resolve takes several cycles after the compare (three since the stash is reduced to four candidates while the rows are read), and the latency stays within the limit.
      - ``make synth`` at 360 MHz (see the README for its slack)
-     - Resolve takes three cycles after the compare. Full-size synthesis not completed (see the README).
+     - Pass before placement: +1,053 ps worst setup slack at the slow corner in ``make synth``
    * - An ACL rule of an IPv4 tuple whose mask keeps only protocol and port also matches an IPv6 packet with the same protocol and port, because the masked addresses are zero on both sides. A host route likewise matches an IPv4 key whose padded address equals it.
      - High
      - A tuple's rules, in the memories and in the stash, match only keys of the tuple's family, and a host route matches only IPv6 keys.
@@ -106,9 +106,9 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Every memory registers its requests in copies beside each group of at most eight tiles and registers read data per group, with the port multiplexer in front. The lookup latency grows from 40 to 43 cycles, and each trie level keeps three.
      - ``make synth``, outside CI (see the README)
-     - Requests are registered at the tiles. Full-size synthesis not completed, the reduced-size build has +1,260 ps before placement, and no layout has passed (see the README).
+     - Pass before placement: +1,053 ps at the slow corner in ``make synth`` (was -3,928 ps). No layout has passed (see the README).
    * - The 64-entry stash selected its tuple's 312-bit mask through an eight-way multiplexer per entry and was about half of all logic.
      - Medium
      - Each stash entry keeps its own copy of its tuple's mask, written with the entry. The copy stays exact because a mask changes only while its tuple is empty.
      - ``dv/unit/acl`` (mask copies checked), ``make synth`` (stash cell count)
-     - Pass in simulation. The 8-entry stash of the reduced build is 27,007 cells, and the full-size figure awaits `make synth`.
+     - Pass in simulation. The stash synthesizes to 240,729 cells, still the largest module (``make synth``).

@@ -76,7 +76,8 @@ The figures below were measured in this repository's own runs. Each names the ma
 | RTL mutants | every row killed or waived, at most two waived | 28 of 30 killed, 1 waived (m24), 1 gone (m16); each row run once through `scripts/mutants.py run`, not yet in one `make mutants` pass | `make mutants` |
 | Cells after synthesis of the reduced-size build, including SRAM macros | | 331,558, of which 29 macros; stash 27,007 cells | `make pnr` (its synthesis step) |
 | Worst setup slack at the slow corner, 360 MHz, after synthesis and before placement, data pins, reduced-size build | 0 or more | +1,260 ps | `make pnr` (its synthesis step) |
-| Full-size synthesis | 0 or more slack at the slow corner | not completed (see known issues) | `make synth` |
+| Worst setup slack at the slow corner, 360 MHz, after full-size synthesis and before placement, data pins | 0 or more | +1,053 ps, total negative slack 0 | `make synth` |
+| Cells after full-size synthesis, including SRAM macros | | 832,010, of which 691 macros (627 fakeram7_2048x39, 64 fakeram7_256x256); stash 240,729 cells | `make synth` |
 | Layout at 360 MHz, both corners | every net routed, no DRC, no negative slack | not passed after two attempts (see known issues) | `make pnr` |
 
 The formal jobs of `make formal` are these.
@@ -98,7 +99,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Route capacity, figure of merit: at the declared node and result sizes the block has 100.54 bits per route at 90 percent of rated capacity, against the limit of 96 (`make capacity`, figure block). The sizes hold the full rated table of the documented mix in prefix order, and the live arrays of that table alone take 28,640,232 bits (97.11 bits per route) before the delete reserves and working space. The IPv6 half dominates at about 226 bits per route, because every random covering /32 builds its own path of nodes. This is the second sizing of the memories, after the level-7 /48 bitmap, and the miss is listed rather than met.
 - Route capacity, full-scale runs: `make capacity` at 100 percent takes about three hours per test at 4,000 to 7,000 simulated cycles per second and was not completed. The declared sizes come from the testbench's usage model of the rated table in prefix order (its high water plus reserve and one largest block per pool). That model matched POOL_FREE in all 12 pools at 10 percent scale and in a partial full-scale load of the earlier RTL. The random-order and churn figures were measured at 10 percent scale only.
 - Layout (`make pnr`) has not passed after two attempts. The reduced-size build synthesizes to 331,558 cells (fhd_aupd 99,218, fhd_alloc 65,150, fhd_acl 44,623, fhd_rupd 42,946, fhd_trie 38,692, fhd_key 16,478, fhd_ctl 12,805, fhd_res 8,342), far past what routes on this machine, and its layout was stopped in global placement. The unit-by-unit layout through flat-port wrappers (`make pnr FHD_UNIT=res`, `FHD_UNIT=ctl`) reached detailed routing, where fhd_res's router ran out of memory at 13.4 GB and fhd_ctl's was stopped to keep memory for other runs, so no routed figures, DRC counts or unrouted-net counts exist. On the global-route databases both units meet setup at both corners (fhd_res +525 and +784 ps, fhd_ctl +789 and +951 ps at WC and BC) and fail hold at the slow corner (fhd_res -570 ps, fhd_ctl -35 ps). The minimum input delay of 139 ps counts from the ideal clock, while the capturing registers see a clock-tree delay balanced to the RAM macros, and the flow's hold repair reached its buffer limit on fhd_res. Those runs had the flow's post-clock-tree timing repair switched off on the command line. fhd_key and the other units were not laid out.
-- Full-size synthesis (`make synth`) was started on the final RTL and had not finished after more than 80 minutes on the loaded machine, so there is no full-size cell count or slack. The previous full-size figure (-3,928 ps) belongs to the RTL before the memory requests were registered, and the reduced-size build now synthesizes with +1,260 ps of setup slack at the slow corner before placement.
+- Full-size synthesis (`make synth`) took 86 minutes on a loaded machine, against the aim of well under an hour, and ran on the RTL before the allocator's last parameter change and the command unit's sweep parameter. The 64-entry stash is still the largest module (240,729 cells), followed by fhd_aupd_rows (97,105) and fhd_alloc (53,275). Its slack is measured before placement, with unbuffered wires to the 691 macros.
 - Gate-level smoke test: the Verilator build of the mapped reduced netlist did not finish within 40 minutes, so the synthesized netlist has not passed the smoke test. The testbench also lacks the reduced sizes (sweep length, tuple and range-checker counts, reset pool figures) that the smoke test needs under `FHD_REDUCED`. The gate-level reset from unknown state passed in Icarus (`make gate`, reset): every control output low in reset and known in every cycle after it.
 - Timing not yet measured after placement: level 10's pointer feeds the result memory's request in the same cycle, and its address then fans out to 22 tile groups, which is likely the worst path. The request fan-out inside every deep memory and the slot broadcast to every bank are also unmeasured wires.
 - Mutants: `make mutants` has not been run end to end, so its run time is not known. The 30 rows were run once each through `scripts/mutants.py run`, 21 on the merged branch before the last allocator changes and the 9 route-update rows on the final RTL. Row m24 is waived because its line sits in a generate branch that no instance elaborates (an equivalence check with eqy passed only for small widths). Row m16's line moved and its text now occurs three times in `fhd_alloc.sv`, so the script counts it as gone, and no row was drawn in its place.
