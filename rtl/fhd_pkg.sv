@@ -178,6 +178,16 @@ package fhd_pkg;
     logic [CHILD_BASE_W-1:0]    target;
   } skip_t;
 
+  // A skip row at level k of m levels is valid only for 1 <= m and k + m <= LEVELS - 1, so its
+  // target is a regular node at or above the last level. A walk ends at any other skip row.
+  function automatic logic skip_levels_ok(input int unsigned level,
+                                          input logic [SKIP_LEVELS_W-1:0] levels);
+    return (levels != '0) && (level >= SKIP_FIRST_LEVEL) && (level + 32'(levels) < LEVELS);
+  endfunction
+
+  // Free-block tag in a node pool: a skip row of zero levels, which no walk follows
+  localparam logic [SKIP_LEVELS_W-1:0] FREE_TAG_LEVELS = '0;
+
   // VRF root table, indexed by {family, vrf}
   localparam int unsigned ROOT_ROWS = 2048;
   localparam int unsigned ROOT_INDEX_W = 11;
@@ -439,7 +449,8 @@ package fhd_pkg;
     ST_BAD_OPCODE = 4'd5,
     ST_BAD_LENGTH = 4'd6,
     ST_BAD_TUPLE  = 4'd7,
-    ST_TUPLE_BUSY = 4'd8
+    ST_TUPLE_BUSY = 4'd8,
+    ST_BAD_ROW    = 4'd9
   } status_e;
 
   localparam int unsigned CMD_BEAT_W = 64;
