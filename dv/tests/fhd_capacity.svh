@@ -324,7 +324,7 @@ class fhd_test_capacity extends fhd_test_base;
       record.shadow_short[p] = 1'b0;
       record.needed_then[p] = usage.needed[p];
       record.listed_then[p] = usage.listed_words(p);
-      record.never_used_then[p] = usage.never_used[p];
+      record.never_used_then[p] = usage.never_used(p);
     end
     foreach (usage.taken[i]) begin
       int pool = usage.taken[i].pool;
@@ -588,6 +588,59 @@ class fhd_test_capacity extends fhd_test_base;
     report_replay(what, order.size());
   endtask
 
+  // Churn through the model alone: delete a random live route, then insert a spare one of the
+  // same family. The deleted route becomes a spare only after the insert has drawn its own.
+  task replay_churn(string what, int pairs);
+    int step = (pairs / 20 > 500) ? pairs / 20 : 500;
+    start_phase();
+    first_refusal_insert = 0;
+    replay_doubled = 0;
+    foreach (replay_short_classes[p, c]) replay_short_classes[p][c] = 0;
+    progress($sformatf("%s: %0d delete and insert pairs, one command at a time, through the model alone",
+             what, pairs));
+    for (int i = 0; i < pairs; i++) begin
+      bit v6 = $urandom_range(stored[0] + stored[1] - 1) >= stored[0];
+      int gone;
+      int route;
+      capacity_route r;
+      bit [CapacityPools-1:0] short;
+      bit doubled;
+      if (live[v6].size() == 0 || spare[v6].size() == 0) v6 = !v6;
+      if (live[v6].size() == 0 || spare[v6].size() == 0) break;
+
+      // Delete, drawing the reserve if it must
+      gone = take_random(live[v6]);
+      usage.remove(route_set.routes[gone]);
+      stored[v6]--;
+
+      // Insert a spare, or count its refusal
+      route = take_random(spare[v6]);
+      r = route_set.routes[route];
+      if (usage.try_insert(r, short, doubled)) begin
+        live[v6].push_back(route);
+        stored[v6]++;
+      end else begin
+        spare[v6].push_back(route);
+        replay_refusal(i + 1, r, short);
+      end
+      spare[v6].push_back(gone);
+      if (doubled) replay_doubled++;
+      if ((i + 1) % step == 0) replay_progress(what, i + 1, pairs);
+    end
+    if (pairs % step != 0) replay_progress(what, pairs, pairs);
+    report_replay(what, pairs);
+  endtask
+
+  // Spare routes for churn, from the same rule as the table
+  function void make_spares();
+    int first_spare = route_set.routes.size();
+    route_set.generate_routes(scaled(CapacityRatedV4, 100 - load_percent), scaled(
+                              CapacityRatedV6, 100 - load_percent));
+    for (int i = first_spare; i < route_set.routes.size(); i++)
+    spare[route_set.routes[i].v6].push_back(i);
+    progress($sformatf("%0d spare routes for churn", route_set.routes.size() - first_spare));
+  endfunction
+
   function void replay_progress(string what, longint done, longint total);
     string text = "";
     progress($sformatf(
@@ -631,7 +684,7 @@ class fhd_test_capacity extends fhd_test_base;
             usage.listed_words(
                 pool
             ),
-            usage.never_used[pool],
+            usage.never_used(pool),
             short[pool] ? " (no block of the class or larger)" : ""
         )
       };
@@ -654,7 +707,7 @@ class fhd_test_capacity extends fhd_test_base;
       foreach (first_refusal_free[p]) begin
         first_refusal_free[p] = reset_free[p] - usage.needed[p];
         first_refusal_listed[p] = usage.listed_words(p);
-        first_refusal_never_used[p] = usage.never_used[p];
+        first_refusal_never_used[p] = usage.never_used(p);
       end
     end
     if (refusals_settled <= CapacityRefusalsShown)
@@ -674,10 +727,11 @@ class fhd_test_capacity extends fhd_test_base;
     longint free_words[CapacityPools];
     foreach (free_words[p]) begin
       free_words[p] = reset_free[p] - usage.needed[p];
-      env.scoreboard.check(usage.never_used[p] + usage.listed_words(p) == free_words[p], $sformatf(
+      if (usage.outgrown_at[p] != 0) continue;
+      env.scoreboard.check(usage.never_used(p) + usage.listed_words(p) == free_words[p], $sformatf(
                            "pool %0d: shadow holds %0d never-used and %0d listed words, %0d are free",
                            p,
-                           usage.never_used[p],
+                           usage.never_used(p),
                            usage.listed_words(
                                p
                            ),
@@ -686,17 +740,42 @@ class fhd_test_capacity extends fhd_test_base;
     end
     env.scoreboard.check(
         usage.shadow_misses == 0, $sformatf(
-        "%0d blocks of accepted inserts were not in the shadow", usage.shadow_misses));
+        "%0d blocks of accepted commands were not in the shadow", usage.shadow_misses));
+    env.scoreboard.check(
+        usage.owner_mismatches == 0, $sformatf(
+        "%0d commands took or freed other blocks than the trie shape", usage.owner_mismatches));
+    foreach (usage.pools[p]) begin
+      longint faults = usage.pool_faults(p);
+      env.scoreboard.check(faults == 0, $sformatf(
+                           "pool %0d: %0d faults in the shadow's live, free and reserve blocks",
+                           p, faults));
+      env.scoreboard.check(usage.pools[p].reserve_whole(), $sformatf(
+                           "pool %0d: reserve not whole after the %s", p, what));
+      env.scoreboard.check(usage.pools[p].reserve_words() == capacity_reserve(p), $sformatf(
+                           "pool %0d: shadow reserve %0d words, the specification's %0d",
+                           p, usage.pools[p].reserve_words(), capacity_reserve(p)));
+    end
     $display("");
     $display("== Predicted refusals of the %s, %0d percent load, scale %0d percent ==", what,
              load_percent, scale_percent);
     $display("Model only: one command at a time, every unlinked block released before the next.");
+    $display("Allocation policy: %s", fhd_trie_usage::policy_name());
     $display("Routes stored: %0d IPv4, %0d IPv6, %0d in all", stored[0], stored[1],
              stored[0] + stored[1]);
-    $display("Predicted NO_SPACE refusals: %0d of %0d inserts", refusals, inserts);
+    $display("Predicted NO_SPACE refusals: %0d of %0d inserts", phase_refusals, inserts);
     if (first_refusal_seen)
       $display("First predicted refusal: insert %0d of %0d", first_refusal_insert, inserts);
     $display("Inserts that asked one pool for two blocks: %0d", replay_doubled);
+    begin
+      string text = "";
+      for (int p = 0; p < CapacityPools; p++) text = {text, $sformatf(" %0d", refused_shadow[p])};
+      $display("Replay NO_SPACE by pool 0 to 11, %s:%s (total %0d)", what, text, refusals_settled);
+      if (fhd_trie_usage::outgrow) begin
+        text = "";
+        for (int p = 0; p < CapacityPools; p++) text = {text, $sformatf(" %0d", usage.outgrown_at[p])};
+        $display("Replay outgrown at command, pool 0 to 11, %s:%s", what, text);
+      end
+    end
     $display("");
     $display("== Predicted refusals by pool and block class, %s ==", what);
     if (refusals == 0) $display("No refusal predicted.");
@@ -723,13 +802,15 @@ class fhd_test_capacity extends fhd_test_base;
         p,
         pool_words[p],
         usage.needed[p],
-        usage.high_water[p],
+        usage.high_water(p),
         free_words[p],
         usage.listed_words(
             p
         ),
-        usage.never_used[p]
+        usage.never_used(p)
     );
+    $display("Free blocks per pool (words:blocks):");
+    for (int p = 1; p < CapacityPools; p++) $display("%4d %s", p, usage.pools[p].list_summary());
     $display("In the tables below, POOL_FREE stands for the free words of the model.");
     $display("");
     report_refusals(what, free_words);
@@ -837,7 +918,7 @@ class fhd_test_capacity extends fhd_test_base;
       sized_bits += sized * capacity_row_bits(p);
       $display("%4d  %8d  %7d  %8d  %6d  %6d  %7d  %10d  %7d  %8d", p, pool_words[p],
                capacity_reserve(p), peak, in_use[p], free_words[p], usage.needed[p],
-               usage.high_water[p], usage.listed_words(p), sized);
+               usage.high_water(p), usage.listed_words(p), sized);
     end
     $display("Sized pools: %0d bits, %0.2f bits per route at 90 percent of rated (limit %0d bits)",
              sized_bits, real'(sized_bits) / real'(CapacityBudgetRoutes), CapacityBudgetBits);
@@ -1120,12 +1201,12 @@ class fhd_test_capacity extends fhd_test_base;
     $display("pool  declared   needed     IPv4     IPv6  high water  listed     sized");
     for (int p = 0; p < CapacityPools; p++) begin
       sized[p] = (p == 0) ? CapacityRootRows :
-          shape.high_water[p] + capacity_reserve(p) + capacity_working(p);
+          shape.high_water(p) + capacity_reserve(p) + capacity_working(p);
       bits[0] += shape.needed[p] * capacity_row_bits(p);
       bits[1] += sized[p] * capacity_row_bits(p);
       listed = shape.listed_words(p);
       $display("%4d  %8d  %7d  %7d  %7d  %10d  %6d  %8d", p, pool_words[p], shape.needed[p],
-               family[0].needed[p], family[1].needed[p], shape.high_water[p], listed, sized[p]);
+               family[0].needed[p], family[1].needed[p], shape.high_water(p), listed, sized[p]);
     end
     $display("Bits of the needed words: %0d (%0.2f per route), sized: %0d (limit %0d)", bits[0],
              real'(bits[0]) / real'(CapacityBudgetRoutes), bits[1], CapacityBudgetBits);
@@ -1173,11 +1254,51 @@ class fhd_test_capacity extends fhd_test_base;
                          ));
   endfunction
 
+  // Allocation policy of the shadow: +alloc_order, +alloc_split and +result_merge
+  function void set_policy();
+    string text;
+    int merge;
+    if ($value$plusargs("alloc_order=%s", text))
+      case (text)
+        "own_bump_smallest": fhd_trie_usage::order = AllocOwnBumpSmallest;
+        "bump_own_smallest": fhd_trie_usage::order = AllocBumpOwnSmallest;
+        "own_bump_largest": fhd_trie_usage::order = AllocOwnBumpLargest;
+        default: env.scoreboard.fail($sformatf("unknown +alloc_order=%s", text));
+      endcase
+    if ($value$plusargs("alloc_split=%s", text))
+      case (text)
+        "head": fhd_trie_usage::tail_part = 1'b0;
+        "tail": fhd_trie_usage::tail_part = 1'b1;
+        default: env.scoreboard.fail($sformatf("unknown +alloc_split=%s", text));
+      endcase
+    if ($value$plusargs("result_merge=%d", merge)) fhd_trie_usage::result_merging = merge != 0;
+    if ($test$plusargs("replay_outgrow")) fhd_trie_usage::outgrow = 1'b1;
+    progress($sformatf("allocation policy of the shadow: %s", fhd_trie_usage::policy_name()));
+  endfunction
+
+  // Declared rows per pool for the replay alone, +replay_rows=ROWS0,...,ROWS11
+  function void replay_sizes();
+    string text;
+    int rows[CapacityPools];
+    if (!$value$plusargs("replay_rows=%s", text)) return;
+    if ($sscanf(text, "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d", rows[0], rows[1], rows[2], rows[3],
+                rows[4], rows[5], rows[6], rows[7], rows[8], rows[9], rows[10], rows[11]) != 12)
+    begin
+      env.scoreboard.fail($sformatf("+replay_rows=%s does not give 12 row counts", text));
+      return;
+    end
+    foreach (rows[p]) begin
+      pool_words[p] = rows[p];
+      reset_free[p] = rows[p] - capacity_reserve(p);
+    end
+    usage.set_pools(reset_free);
+    progress($sformatf("replay pool rows from +replay_rows: %s", text));
+  endfunction
+
   task run();
     int order[$];
     int count_v4;
     int count_v6;
-    int first_spare;
     fhd_model sink_model;
     void'($value$plusargs("scale=%d", scale_percent));
     void'($value$plusargs("load=%d", load_percent));
@@ -1185,6 +1306,7 @@ class fhd_test_capacity extends fhd_test_base;
     void'($value$plusargs("spot=%d", spot_keys));
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("table_seed=%d", table_seed));
+    set_policy();
     churn_pairs = scaled(churn_pairs, 100);
     count_v4 = scaled(CapacityRatedV4, load_percent);
     count_v6 = scaled(CapacityRatedV6, load_percent);
@@ -1213,9 +1335,16 @@ class fhd_test_capacity extends fhd_test_base;
     if (random_load) route_set.random_order(0, order);
     else route_set.prefix_order(0, order);
 
-    // Predict the load's refusals without loading it
+    // Predict the refusals of the load and its churn without loading them
     if ($test$plusargs("replay")) begin
+      replay_sizes();
       replay_load(random_load ? "random-order replay" : "prefix-order replay", order);
+      if (churn) begin
+        make_spares();
+        replay_churn("churn replay", churn_pairs);
+      end
+      report_figure("Figure of merit at the replay's pool sizes", pool_words);
+      progress($sformatf("replay done, %0d NO_SPACE refusals predicted", refusals));
       return;
     end
 
@@ -1252,12 +1381,7 @@ class fhd_test_capacity extends fhd_test_base;
 
     // Churn at the same load with spare routes from the same rule
     if (churn) begin
-      first_spare = route_set.routes.size();
-      route_set.generate_routes(scaled(CapacityRatedV4, 100 - load_percent), scaled(
-                                CapacityRatedV6, 100 - load_percent));
-      for (int i = first_spare; i < route_set.routes.size(); i++)
-      spare[route_set.routes[i].v6].push_back(i);
-      progress($sformatf("%0d spare routes for churn", route_set.routes.size() - first_spare));
+      make_spares();
       churn_routes(churn_pairs);
       report_pools(
           $sformatf(

@@ -341,122 +341,533 @@ function automatic longint capacity_padded_bits(longint rows, int width);
   return depth * tile_rows * columns * tile_width;
 endfunction
 
-// Canonical trie of the live table, with a shadow of the class free lists. The shadow takes a
-// block as the specification allocates one: the exact class, then the never-used region, then
-// the smallest larger free block, whose tail returns to the lists in class-sized pieces,
-// largest first. A delete that finds none draws the reserve of its class, and the block it
-// frees in that pool refills the reserve and lists the rest.
-class fhd_trie_usage extends fhd_trie_shape;
-  longint needed[CapacityPools];
+// Order in which a pool looks for a block: its own list, the bump region, a larger list
+typedef enum int {
+  AllocOwnBumpSmallest = 0,
+  AllocBumpOwnSmallest = 1,
+  AllocOwnBumpLargest  = 2
+} alloc_order_e;
 
-  // Words taken from the never-used region, words left there, and free blocks per class
-  longint high_water[CapacityPools];
-  longint never_used[CapacityPools];
-  longint listed[CapacityPools][CapacityClasses];
+// One array of the canonical trie and the node that owns it
+typedef struct {
+  int pool;
+  int entries;
+  bit [76:0] owner;
+} usage_block;
+
+localparam longint CapacityNoBlock = -1;
+localparam int CapacityResultTagWords = 3;
+
+// Free space of one pool at word level. Every free block is on the list of the largest class
+// that fits inside it, so a block on list k or above serves class k. A block of tag_words or
+// more carries boundary tags and merges with tagged free neighbours on release, and a released
+// block that ends at the bump pointer lowers it. The delete reserve is carved at the bottom.
+class fhd_pool_shadow;
+  longint size;
+  longint bump;
+  longint floor;
+  longint peak;
+  bit merging;
+  int tag_words;
+
+  // Free blocks by first word, tagged blocks by last word, and the list links
+  longint free_size[longint];
+  longint tail_head[longint];
+  longint link_next[longint];
+  longint link_prev[longint];
+  longint list_head[CapacityClasses];
+  longint list_blocks[CapacityClasses];
+  longint listed;
+
+  // Delete reserve, one block per class
+  longint reserve_at[CapacityClasses];
+  bit reserve_held[CapacityClasses];
+  int reserve_classes;
+
+  function new(longint size, int reserve_classes, bit merging, int tag_words);
+    this.size = size;
+    this.merging = merging;
+    this.tag_words = tag_words;
+    this.reserve_classes = reserve_classes;
+    bump = 0;
+    peak = 0;
+    listed = 0;
+    foreach (list_head[c]) begin
+      list_head[c] = CapacityNoBlock;
+      list_blocks[c] = 0;
+      reserve_held[c] = 1'b0;
+      reserve_at[c] = CapacityNoBlock;
+    end
+
+    // Carve the reserve
+    for (int c = 0; c < reserve_classes; c++) begin
+      reserve_at[c] = bump;
+      reserve_held[c] = 1'b1;
+      bump += CapacityClassWords[c];
+    end
+    floor = bump;
+  endfunction
+
+  static function int list_of(longint words);
+    for (int c = CapacityClasses - 1; c > 0; c--) if (words >= CapacityClassWords[c]) return c;
+    return 0;
+  endfunction
+
+  function bit carries_tags(longint words);
+    return merging && words >= tag_words;
+  endfunction
+
+  function longint never_used();
+    return size - bump;
+  endfunction
+
+  function longint reserve_words();
+    longint words = 0;
+    for (int c = 0; c < reserve_classes; c++) words += CapacityClassWords[c];
+    return words;
+  endfunction
+
+  function bit reserve_whole();
+    for (int c = 0; c < reserve_classes; c++) if (!reserve_held[c]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Push a free block on the head of its list
+  function void push(longint at, longint words);
+    int list = list_of(words);
+    link_prev[at] = CapacityNoBlock;
+    link_next[at] = list_head[list];
+    if (list_head[list] != CapacityNoBlock) link_prev[list_head[list]] = at;
+    list_head[list] = at;
+    list_blocks[list]++;
+    free_size[at] = words;
+    if (carries_tags(words)) tail_head[at+words-1] = at;
+    listed += words;
+  endfunction
+
+  // Take a free block off its list, wherever it sits
+  function void unlink(longint at);
+    longint words = free_size[at];
+    int list = list_of(words);
+    longint previous = link_prev[at];
+    longint following = link_next[at];
+    if (previous != CapacityNoBlock) link_next[previous] = following;
+    else list_head[list] = following;
+    if (following != CapacityNoBlock) link_prev[following] = previous;
+    list_blocks[list]--;
+    if (carries_tags(words)) tail_head.delete(at + words - 1);
+    free_size.delete(at);
+    link_next.delete(at);
+    link_prev.delete(at);
+    listed -= words;
+  endfunction
+
+  // Whether a block of the class can be had from any source
+  function bit can_supply(int size_class);
+    if (never_used() >= CapacityClassWords[size_class]) return 1'b1;
+    for (int c = size_class; c < CapacityClasses; c++) if (list_blocks[c] > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function longint take_bump(longint words);
+    longint at = bump;
+    bump += words;
+    if (bump - floor > peak) peak = bump - floor;
+    return at;
+  endfunction
+
+  // Pop the head of a list and split off the request's part
+  function longint take_listed(int list, longint words, bit tail_part);
+    longint at = list_head[list];
+    longint block = free_size[at];
+    unlink(at);
+    if (block == words) return at;
+    if (tail_part) begin
+      push(at, block - words);
+      return at + block - words;
+    end
+    push(at + words, block - words);
+    return at;
+  endfunction
+
+  // Take a block of the class, or return CapacityNoBlock
+  function longint take(int size_class, alloc_order_e order, bit tail_part);
+    longint words = CapacityClassWords[size_class];
+    if (order == AllocBumpOwnSmallest && never_used() >= words) return take_bump(words);
+    if (list_blocks[size_class] > 0) return take_listed(size_class, words, tail_part);
+    if (order != AllocBumpOwnSmallest && never_used() >= words) return take_bump(words);
+    if (order == AllocOwnBumpLargest) begin
+      for (int c = CapacityClasses - 1; c > size_class; c--)
+      if (list_blocks[c] > 0) return take_listed(c, words, tail_part);
+    end else begin
+      for (int c = size_class + 1; c < CapacityClasses; c++)
+      if (list_blocks[c] > 0) return take_listed(c, words, tail_part);
+    end
+    return CapacityNoBlock;
+  endfunction
+
+  // Release a block, merging it with tagged free neighbours
+  function void give_back(longint at, longint words);
+    longint start = at;
+    longint length = words;
+    longint above = at + words;
+    if (!carries_tags(words)) begin
+      push(at, words);
+      return;
+    end
+
+    // Merge the free block below
+    if (tail_head.exists(at - 1)) begin
+      start = tail_head[at-1];
+      length += free_size[start];
+      unlink(start);
+    end
+
+    // Lower the bump pointer, or merge the free block above
+    if (above == bump) begin
+      bump = start;
+      return;
+    end
+    if (free_size.exists(above) && carries_tags(free_size[above])) begin
+      length += free_size[above];
+      unlink(above);
+    end
+    push(start, length);
+  endfunction
+
+  function longint draw_reserve(int size_class);
+    if (size_class >= reserve_classes || !reserve_held[size_class]) return CapacityNoBlock;
+    reserve_held[size_class] = 1'b0;
+    return reserve_at[size_class];
+  endfunction
+
+  // Refill the reserve from the head of a marked block and release the rest
+  function void refill(longint at, longint words, int size_class);
+    longint head = CapacityClassWords[size_class];
+    reserve_at[size_class] = at;
+    reserve_held[size_class] = 1'b1;
+    if (words > head) give_back(at + head, words - head);
+  endfunction
+
+  // Faults in the free blocks: overlap, a missed merge, a block at the bump pointer or past it,
+  // or lists that disagree with the blocks
+  function int faults();
+    int found = 0;
+    longint previous_end = -1;
+    bit previous_tagged = 1'b0;
+    longint words = 0;
+    longint blocks[CapacityClasses];
+    foreach (blocks[c]) blocks[c] = 0;
+    foreach (free_size[at]) begin
+      longint length = free_size[at];
+      if (at < previous_end) found++;
+      if (at == previous_end && previous_tagged && carries_tags(length)) found++;
+      if (at + length > bump) found++;
+      if (merging && carries_tags(length) && at + length == bump) found++;
+      previous_end = at + length;
+      previous_tagged = carries_tags(length);
+      words += length;
+      blocks[list_of(length)]++;
+    end
+    if (words != listed) found++;
+    foreach (blocks[c]) if (blocks[c] != list_blocks[c]) found++;
+    return found;
+  endfunction
+
+  // Free blocks per list, for the log
+  function string list_summary();
+    string text = "";
+    for (int c = 0; c < CapacityClasses; c++)
+    if (list_blocks[c] > 0) text = {text, $sformatf(" %0d:%0d", CapacityClassWords[c], list_blocks[c])};
+    return text;
+  endfunction
+endclass
+
+// Canonical trie of the live table, with a shadow of the free blocks of every pool at word
+// level. Each array of the trie has an owner node and an address, so a release meets the same
+// neighbours as in the block. Every take of a command comes before its first release. A delete
+// that finds no block draws the reserve of its class, and the block it frees in that pool
+// refills the reserve from its head and releases the rest.
+class fhd_trie_usage extends fhd_trie_shape;
+  // Allocation policy, shared by every shadow of a run
+  static alloc_order_e order = AllocOwnBumpSmallest;
+  static bit tail_part = 1'b0;
+  static bit result_merging = 1'b0;
+
+  // Sizing runs: a pool that cannot supply a block grows instead of refusing, so the commands
+  // stay those of a clean run and every pool's own size can be judged in one run
+  static bit outgrow = 1'b0;
+  longint commands;
+  longint outgrown_at[CapacityPools];
+
+  longint needed[CapacityPools];
+  fhd_pool_shadow pools[CapacityPools];
+
+  // Address and words of every live array by owner, and the blocks of the last command
+  longint block_at[bit [76:0]];
+  longint block_words[bit [76:0]];
+  usage_block taken_blocks[$];
+  usage_block freed_blocks[$];
 
   // Reserve class drawn by the current delete per pool, plus one, and draws so far
   int reserve_drawn[CapacityPools];
   longint reserve_draws[CapacityPools];
 
-  // Blocks of accepted inserts that the shadow could not supply
+  // Blocks the shadow could not supply, and commands whose owners disagree with the shape
   longint shadow_misses;
+  longint owner_mismatches;
 
   function new();
+    longint unlimited[CapacityPools];
+    foreach (unlimited[p]) unlimited[p] = CapacityUnlimited;
+    commands = 0;
     foreach (needed[p]) begin
       needed[p] = 0;
-      high_water[p] = 0;
-      never_used[p] = CapacityUnlimited;
+      outgrown_at[p] = 0;
       reserve_drawn[p] = 0;
       reserve_draws[p] = 0;
     end
-    foreach (listed[p, c]) listed[p][c] = 0;
     shadow_misses = 0;
+    owner_mismatches = 0;
+    set_pools(unlimited);
   endfunction
 
-  // Never-used words per pool, from POOL_FREE after reset
+  static function string policy_name();
+    string name;
+    case (order)
+      AllocBumpOwnSmallest: name = "bump region, own list, smallest larger list";
+      AllocOwnBumpLargest: name = "own list, bump region, largest larger list";
+      default: name = "own list, bump region, smallest larger list";
+    endcase
+    return $sformatf("%s; split gives the request the %s; result pool %s", name,
+                     tail_part ? "tail" : "head", result_merging ? "merges" : "does not merge");
+  endfunction
+
+  // Pools from POOL_FREE after reset, with the reserve carved below
   function void set_pools(longint free_words[CapacityPools]);
-    never_used = free_words;
+    for (int p = 0; p < CapacityPools; p++) begin
+      int classes = 0;
+      bit merging = (p >= 1 && p < CapacityResultPool) || (p == CapacityResultPool && result_merging);
+      int tag_words = (p == CapacityResultPool) ? CapacityResultTagWords : 1;
+      if (p == CapacityResultPool) classes = CapacityClasses;
+      else if (p > 0) classes = class_index(CapacityLargestChildClass) + 1;
+      if (free_words[p] >= CapacityUnlimited) pools[p] = new(CapacityUnlimited, classes, merging, tag_words);
+      else pools[p] = new(free_words[p] + capacity_reserve(p), classes, merging, tag_words);
+    end
   endfunction
 
+  function longint never_used(int pool);
+    return pools[pool].never_used();
+  endfunction
 
-  // Whether a pool has a block of this class or one it can split
+  function longint high_water(int pool);
+    return pools[pool].peak;
+  endfunction
+
+  // Words on the free lists
+  function longint listed_words(int pool);
+    return pools[pool].listed;
+  endfunction
+
   function bit can_supply(int pool, int size_class);
-    if (listed[pool][size_class] > 0) return 1'b1;
-    if (never_used[pool] >= CapacityClassWords[size_class]) return 1'b1;
-    for (int c = size_class + 1; c < CapacityClasses; c++) if (listed[pool][c] > 0) return 1'b1;
+    return pools[pool].can_supply(size_class);
+  endfunction
+
+  static function bit [76:0] owner_key(int kind, trie_node_id id);
+    return {2'(kind), id};
+  endfunction
+
+  // Blocks with their owners, in the order of the shape's own lists
+  function void path_blocks(trie_node_id path[TrieLevels], bit root_before, bit root_after,
+                            int results_before[TrieLevels], int results_after[TrieLevels],
+                            int children_before[TrieLevels], int children_after[TrieLevels]);
+    taken_blocks.delete();
+    freed_blocks.delete();
+    if (root_after && !root_before) taken_blocks.push_back('{0, 1, owner_key(0, path[0])});
+    if (root_before && !root_after) freed_blocks.push_back('{0, 1, owner_key(0, path[0])});
+    for (int l = 0; l < TrieLevels; l++) begin
+      if (results_after[l] != results_before[l]) begin
+        if (results_after[l] > 0)
+          taken_blocks.push_back('{CapacityResultPool, results_after[l], owner_key(1, path[l])});
+        if (results_before[l] > 0)
+          freed_blocks.push_back('{CapacityResultPool, results_before[l], owner_key(1, path[l])});
+      end
+      if (children_after[l] != children_before[l]) begin
+        if (children_after[l] > 0)
+          taken_blocks.push_back('{l + 1, children_after[l], owner_key(2, path[l])});
+        if (children_before[l] > 0)
+          freed_blocks.push_back('{l + 1, children_before[l], owner_key(2, path[l])});
+      end
+    end
+
+    // Check the owners against the shape's own lists
+    if (taken_blocks.size() != taken.size() || freed_blocks.size() != freed.size())
+      owner_mismatches++;
+    else begin
+      foreach (taken[i])
+      if (taken[i].pool != taken_blocks[i].pool || taken[i].entries != taken_blocks[i].entries)
+        owner_mismatches++;
+      foreach (freed[i])
+      if (freed[i].pool != freed_blocks[i].pool || freed[i].entries != freed_blocks[i].entries)
+        owner_mismatches++;
+    end
+  endfunction
+
+  // Change the trie by one route and find the blocks it takes and frees
+  function void change(capacity_route r, bit adding);
+    trie_node_id path[TrieLevels];
+    int leaf = route_path(r.v6, r.vrf, r.length, r.prefix, path);
+    bit root_before;
+    bit root_after;
+    int results_before[TrieLevels];
+    int results_after[TrieLevels];
+    int children_before[TrieLevels];
+    int children_after[TrieLevels];
+    path_arrays(path, leaf, root_before, results_before, children_before);
+    if (adding) insert_route(r.v6, r.vrf, r.length, r.prefix);
+    else remove_route(r.v6, r.vrf, r.length, r.prefix);
+    path_arrays(path, leaf, root_after, results_after, children_after);
+    path_blocks(path, root_before, root_after, results_before, results_after, children_before,
+                children_after);
+  endfunction
+
+  function void outgrow_pool(int pool);
+    if (outgrown_at[pool] == 0) outgrown_at[pool] = commands;
+    pools[pool].size = CapacityUnlimited;
+  endfunction
+
+  function bit any_outgrown();
+    foreach (outgrown_at[p]) if (outgrown_at[p] != 0) return 1'b1;
     return 1'b0;
   endfunction
 
-  // List words in class-sized pieces, largest first
-  function void list_pieces(int pool, longint words);
-    for (int c = CapacityClasses - 1; c >= 0; c--)
-    while (words >= CapacityClassWords[c]) begin
-      listed[pool][c]++;
-      words -= CapacityClassWords[c];
-    end
-  endfunction
-
-  function void take_block(int pool, int size_class, bit deleting);
-    int words = CapacityClassWords[size_class];
-    needed[pool] += words;
-    if (listed[pool][size_class] > 0) begin
-      listed[pool][size_class]--;
-      return;
-    end
-    if (never_used[pool] >= words) begin
-      never_used[pool] -= words;
-      high_water[pool] += words;
-      return;
-    end
-    for (int c = size_class + 1; c < CapacityClasses; c++)
-    if (listed[pool][c] > 0) begin
-      listed[pool][c]--;
-      list_pieces(pool, CapacityClassWords[c] - words);
-      return;
-    end
-    if (deleting) begin
-      reserve_drawn[pool] = size_class + 1;
-      reserve_draws[pool]++;
-    end else shadow_misses++;
-  endfunction
-
-  function void give_block(int pool, int size_class);
-    int words = CapacityClassWords[size_class];
-    int drawn = reserve_drawn[pool] - 1;
-    needed[pool] -= words;
-    if (drawn >= 0 && size_class >= drawn) begin
-      list_pieces(pool, words - CapacityClassWords[drawn]);
-      reserve_drawn[pool] = 0;
-    end else listed[pool][size_class]++;
-  endfunction
-
-  // Apply the blocks of the last command, every take before any free
+  // Apply the blocks of the last command, every take before any release
   function void commit(bit deleting);
-    foreach (taken[i]) take_block(taken[i].pool, class_index(taken[i].entries), deleting);
-    foreach (freed[i]) give_block(freed[i].pool, class_index(freed[i].entries));
+    longint old_at[$];
+    commands++;
+
+    // Find the blocks to release
+    foreach (freed_blocks[i]) begin
+      bit [76:0] owner = freed_blocks[i].owner;
+      if (block_at.exists(owner)) begin
+        old_at.push_back(block_at[owner]);
+        block_at.delete(owner);
+        block_words.delete(owner);
+      end else old_at.push_back(CapacityNoBlock);
+    end
+
+    // Take new blocks, drawing the reserve for a delete
+    foreach (taken_blocks[i]) begin
+      int pool = taken_blocks[i].pool;
+      int size_class = class_index(taken_blocks[i].entries);
+      longint at = pools[pool].take(size_class, order, tail_part);
+      if (at == CapacityNoBlock && deleting) begin
+        at = pools[pool].draw_reserve(size_class);
+        if (at != CapacityNoBlock) begin
+          reserve_drawn[pool] = size_class + 1;
+          reserve_draws[pool]++;
+        end
+      end
+      if (at == CapacityNoBlock && outgrow) begin
+        outgrow_pool(pool);
+        at = pools[pool].take(size_class, order, tail_part);
+      end
+      if (at == CapacityNoBlock) shadow_misses++;
+      block_at[taken_blocks[i].owner] = at;
+      block_words[taken_blocks[i].owner] = CapacityClassWords[size_class];
+      needed[pool] += CapacityClassWords[size_class];
+    end
+
+    // Release the old blocks, the marked one refilling the reserve
+    foreach (freed_blocks[i]) begin
+      int pool = freed_blocks[i].pool;
+      int size_class = class_index(freed_blocks[i].entries);
+      int drawn = reserve_drawn[pool] - 1;
+      longint words = CapacityClassWords[size_class];
+      needed[pool] -= words;
+      if (old_at[i] == CapacityNoBlock) continue;
+      if (drawn >= 0 && size_class >= drawn) begin
+        pools[pool].refill(old_at[i], words, drawn);
+        reserve_drawn[pool] = 0;
+      end else pools[pool].give_back(old_at[i], words);
+    end
     foreach (reserve_drawn[p]) reserve_drawn[p] = 0;
   endfunction
 
+  // Words that are not exactly one of live, free or reserve below the bump pointer, per pool,
+  // plus the faults of the free blocks themselves
+  function longint pool_faults(int pool);
+    longint start_words[longint];
+    longint next_word = 0;
+    longint found = pools[pool].faults();
+
+    // Gather live, free and reserve blocks by first word
+    foreach (block_at[owner]) begin
+      if (block_pool(owner) != pool || block_at[owner] == CapacityNoBlock) continue;
+      if (start_words.exists(block_at[owner])) found++;
+      start_words[block_at[owner]] = block_words[owner];
+    end
+    foreach (pools[pool].free_size[at]) begin
+      if (start_words.exists(at)) found++;
+      start_words[at] = pools[pool].free_size[at];
+    end
+    for (int c = 0; c < pools[pool].reserve_classes; c++)
+    if (pools[pool].reserve_held[c]) begin
+      if (start_words.exists(pools[pool].reserve_at[c])) found++;
+      start_words[pools[pool].reserve_at[c]] = CapacityClassWords[c];
+    end
+
+    // They must tile the words below the bump pointer exactly
+    foreach (start_words[at]) begin
+      if (at != next_word) found++;
+      next_word = at + start_words[at];
+    end
+    if (next_word != pools[pool].bump) found++;
+    if (pools[pool].bump > pools[pool].size) found++;
+    return found;
+  endfunction
+
+  // Pool of a live array from its owner: roots, results, or the child arrays of the next level
+  static function int block_pool(bit [76:0] owner);
+    case (owner[76:75])
+      2'd0: return 0;
+      2'd1: return CapacityResultPool;
+      default: return int'(owner[63:60]) + 1;
+    endcase
+  endfunction
+
   function void insert(capacity_route r);
-    insert_route(r.v6, r.vrf, r.length, r.prefix);
+    change(r, 1'b1);
     commit(1'b0);
   endfunction
 
   function void remove(capacity_route r);
-    remove_route(r.v6, r.vrf, r.length, r.prefix);
+    change(r, 1'b0);
     commit(1'b1);
   endfunction
 
-  // Pools that cannot supply their block of the last command, and whether one pool gave two
+  // Pools that cannot supply every block of the last command, and whether one pool gave two.
+  // A pool asked for two blocks is tried on a copy.
   function bit [CapacityPools-1:0] short_pools(output bit doubled);
     bit [CapacityPools-1:0] short = '0;
-    bit [CapacityPools-1:0] seen = '0;
+    int requests[CapacityPools];
     doubled = 1'b0;
-    foreach (taken[i]) begin
-      int pool = taken[i].pool;
-      if (seen[pool]) doubled = 1'b1;
-      seen[pool] = 1'b1;
-      if (!can_supply(pool, class_index(taken[i].entries))) short[pool] = 1'b1;
+    foreach (requests[p]) requests[p] = 0;
+    foreach (taken_blocks[i]) requests[taken_blocks[i].pool]++;
+    for (int p = 0; p < CapacityPools; p++) begin
+      if (requests[p] == 0) continue;
+      if (requests[p] == 1) begin
+        foreach (taken_blocks[i])
+        if (taken_blocks[i].pool == p && !pools[p].can_supply(class_index(taken_blocks[i].entries)))
+          short[p] = 1'b1;
+      end else begin
+        fhd_pool_shadow trial = new pools[p];
+        doubled = 1'b1;
+        foreach (taken_blocks[i])
+        if (taken_blocks[i].pool == p &&
+            trial.take(class_index(taken_blocks[i].entries), order, tail_part) == CapacityNoBlock)
+          short[p] = 1'b1;
+      end
     end
     return short;
   endfunction
@@ -467,8 +878,12 @@ class fhd_trie_usage extends fhd_trie_shape;
                           output bit doubled);
     trie_node_id path[TrieLevels];
     int leaf;
-    insert_route(r.v6, r.vrf, r.length, r.prefix);
+    change(r, 1'b1);
     short = short_pools(doubled);
+    if (short != '0 && outgrow) begin
+      foreach (short[p]) if (short[p]) outgrow_pool(p);
+      short = '0;
+    end
     if (short == '0) begin
       commit(1'b0);
       return 1'b1;
@@ -476,13 +891,6 @@ class fhd_trie_usage extends fhd_trie_shape;
     leaf = route_path(r.v6, r.vrf, r.length, r.prefix, path);
     shrink(path, leaf);
     return 1'b0;
-  endfunction
-
-  // Words on the class free lists, which serve only their own class or a smaller one
-  function longint listed_words(int pool);
-    longint words = 0;
-    for (int c = 0; c < CapacityClasses; c++) words += listed[pool][c] * CapacityClassWords[c];
-    return words;
   endfunction
 endclass
 
