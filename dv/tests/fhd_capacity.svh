@@ -596,8 +596,11 @@ class fhd_test_capacity extends fhd_test_base;
     first_refusal_insert = 0;
     replay_doubled = 0;
     foreach (replay_short_classes[p, c]) replay_short_classes[p][c] = 0;
-    progress($sformatf("%s: %0d delete and insert pairs, one command at a time, through the model alone",
-             what, pairs));
+    progress($sformatf(
+             "%s: %0d delete and insert pairs, one command at a time, through the model alone",
+             what,
+             pairs
+             ));
     for (int i = 0; i < pairs; i++) begin
       bit v6 = $urandom_range(stored[0] + stored[1] - 1) >= stored[0];
       int gone;
@@ -684,7 +687,9 @@ class fhd_test_capacity extends fhd_test_base;
             usage.listed_words(
                 pool
             ),
-            usage.never_used(pool),
+            usage.never_used(
+                pool
+            ),
             short[pool] ? " (no block of the class or larger)" : ""
         )
       };
@@ -731,7 +736,9 @@ class fhd_test_capacity extends fhd_test_base;
       env.scoreboard.check(usage.never_used(p) + usage.listed_words(p) == free_words[p], $sformatf(
                            "pool %0d: shadow holds %0d never-used and %0d listed words, %0d are free",
                            p,
-                           usage.never_used(p),
+                           usage.never_used(
+                               p
+                           ),
                            usage.listed_words(
                                p
                            ),
@@ -746,14 +753,19 @@ class fhd_test_capacity extends fhd_test_base;
         "%0d commands took or freed other blocks than the trie shape", usage.owner_mismatches));
     foreach (usage.pools[p]) begin
       longint faults = usage.pool_faults(p);
-      env.scoreboard.check(faults == 0, $sformatf(
-                           "pool %0d: %0d faults in the shadow's live, free and reserve blocks",
-                           p, faults));
+      env.scoreboard.check(
+          faults == 0, $sformatf(
+          "pool %0d: %0d faults in the shadow's live, free and reserve blocks", p, faults));
       env.scoreboard.check(usage.pools[p].reserve_whole(), $sformatf(
                            "pool %0d: reserve not whole after the %s", p, what));
       env.scoreboard.check(usage.pools[p].reserve_words() == capacity_reserve(p), $sformatf(
                            "pool %0d: shadow reserve %0d words, the specification's %0d",
-                           p, usage.pools[p].reserve_words(), capacity_reserve(p)));
+                           p,
+                           usage.pools[p].reserve_words(),
+                           capacity_reserve(
+                               p
+                           )
+                           ));
     end
     $display("");
     $display("== Predicted refusals of the %s, %0d percent load, scale %0d percent ==", what,
@@ -772,13 +784,14 @@ class fhd_test_capacity extends fhd_test_base;
       $display("Replay NO_SPACE by pool 0 to 11, %s:%s (total %0d)", what, text, refusals_settled);
       if (fhd_trie_usage::outgrow) begin
         text = "";
-        for (int p = 0; p < CapacityPools; p++) text = {text, $sformatf(" %0d", usage.outgrown_at[p])};
+        for (int p = 0; p < CapacityPools; p++)
+        text = {text, $sformatf(" %0d", usage.outgrown_at[p])};
         $display("Replay outgrown at command, pool 0 to 11, %s:%s", what, text);
       end
     end
     $display("");
     $display("== Predicted refusals by pool and block class, %s ==", what);
-    if (refusals == 0) $display("No refusal predicted.");
+    if (phase_refusals == 0) $display("No refusal predicted.");
     else begin
       $display("refused: the pool had no free block of the class or larger and too few never-used");
       $display("words. size class:refusals lists the blocks it could not supply.");
@@ -802,12 +815,16 @@ class fhd_test_capacity extends fhd_test_base;
         p,
         pool_words[p],
         usage.needed[p],
-        usage.high_water(p),
+        usage.high_water(
+            p
+        ),
         free_words[p],
         usage.listed_words(
             p
         ),
-        usage.never_used(p)
+        usage.never_used(
+            p
+        )
     );
     $display("Free blocks per pool (words:blocks):");
     for (int p = 1; p < CapacityPools; p++) $display("%4d %s", p, usage.pools[p].list_summary());
@@ -1267,8 +1284,8 @@ class fhd_test_capacity extends fhd_test_base;
       endcase
     if ($value$plusargs("alloc_split=%s", text))
       case (text)
-        "head": fhd_trie_usage::tail_part = 1'b0;
-        "tail": fhd_trie_usage::tail_part = 1'b1;
+        "head":  fhd_trie_usage::tail_part = 1'b0;
+        "tail":  fhd_trie_usage::tail_part = 1'b1;
         default: env.scoreboard.fail($sformatf("unknown +alloc_split=%s", text));
       endcase
     if ($value$plusargs("result_merge=%d", merge)) fhd_trie_usage::result_merging = merge != 0;
@@ -1281,9 +1298,22 @@ class fhd_test_capacity extends fhd_test_base;
     string text;
     int rows[CapacityPools];
     if (!$value$plusargs("replay_rows=%s", text)) return;
-    if ($sscanf(text, "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d", rows[0], rows[1], rows[2], rows[3],
-                rows[4], rows[5], rows[6], rows[7], rows[8], rows[9], rows[10], rows[11]) != 12)
-    begin
+    if ($sscanf(
+            text,
+            "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d",
+            rows[0],
+            rows[1],
+            rows[2],
+            rows[3],
+            rows[4],
+            rows[5],
+            rows[6],
+            rows[7],
+            rows[8],
+            rows[9],
+            rows[10],
+            rows[11]
+        ) != 12) begin
       env.scoreboard.fail($sformatf("+replay_rows=%s does not give 12 row counts", text));
       return;
     end

@@ -401,7 +401,7 @@ class fhd_pool_shadow;
 
     // Carve the reserve
     for (int c = 0; c < reserve_classes; c++) begin
-      reserve_at[c] = bump;
+      reserve_at[c]   = bump;
       reserve_held[c] = 1'b1;
       bump += CapacityClassWords[c];
     end
@@ -544,7 +544,7 @@ class fhd_pool_shadow;
   // Refill the reserve from the head of a marked block and release the rest
   function void refill(longint at, longint words, int size_class);
     longint head = CapacityClassWords[size_class];
-    reserve_at[size_class] = at;
+    reserve_at[size_class]   = at;
     reserve_held[size_class] = 1'b1;
     if (words > head) give_back(at + head, words - head);
   endfunction
@@ -578,7 +578,8 @@ class fhd_pool_shadow;
   function string list_summary();
     string text = "";
     for (int c = 0; c < CapacityClasses; c++)
-    if (list_blocks[c] > 0) text = {text, $sformatf(" %0d:%0d", CapacityClassWords[c], list_blocks[c])};
+    if (list_blocks[c] > 0)
+      text = {text, $sformatf(" %0d:%0d", CapacityClassWords[c], list_blocks[c])};
     return text;
   endfunction
 endclass
@@ -639,8 +640,12 @@ class fhd_trie_usage extends fhd_trie_shape;
       AllocOwnBumpLargest: name = "own list, bump region, largest larger list";
       default: name = "own list, bump region, smallest larger list";
     endcase
-    return $sformatf("%s; split gives the request the %s; result pool %s", name,
-                     tail_part ? "tail" : "head", result_merging ? "merges" : "does not merge");
+    return $sformatf(
+        "%s; split gives the request the %s; result pool %s",
+        name,
+        tail_part ? "tail" : "head",
+        result_merging ? "merges" : "does not merge"
+    );
   endfunction
 
   // Pools from POOL_FREE after reset, with the reserve carved below
@@ -651,7 +656,8 @@ class fhd_trie_usage extends fhd_trie_shape;
       int tag_words = (p == CapacityResultPool) ? CapacityResultTagWords : 1;
       if (p == CapacityResultPool) classes = CapacityClasses;
       else if (p > 0) classes = class_index(CapacityLargestChildClass) + 1;
-      if (free_words[p] >= CapacityUnlimited) pools[p] = new(CapacityUnlimited, classes, merging, tag_words);
+      if (free_words[p] >= CapacityUnlimited)
+        pools[p] = new(CapacityUnlimited, classes, merging, tag_words);
       else pools[p] = new(free_words[p] + capacity_reserve(p), classes, merging, tag_words);
     end
   endfunction
@@ -864,8 +870,9 @@ class fhd_trie_usage extends fhd_trie_shape;
         fhd_pool_shadow trial = new pools[p];
         doubled = 1'b1;
         foreach (taken_blocks[i])
-        if (taken_blocks[i].pool == p &&
-            trial.take(class_index(taken_blocks[i].entries), order, tail_part) == CapacityNoBlock)
+        if (taken_blocks[i].pool == p && trial.take(
+                class_index(taken_blocks[i].entries), order, tail_part
+            ) == CapacityNoBlock)
           short[p] = 1'b1;
       end
     end
