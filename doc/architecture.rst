@@ -148,7 +148,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 167
    * - Level 1
-     - 5,823
+     - 6,100
      - 163
      - 2048x39
      - 3
@@ -156,31 +156,31 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 500
    * - Level 2
-     - 8,979
+     - 11,300
      - 163
      - 2048x39
-     - 5
+     - 6
      - 5
      - 1
-     - 833
+     - 1,000
    * - Level 3
-     - 19,258
-     - 163
-     - 2048x39
-     - 10
-     - 5
-     - 2
-     - 1,666
-   * - Level 4
-     - 28,657
+     - 27,200
      - 163
      - 2048x39
      - 14
      - 5
      - 2
      - 2,332
+   * - Level 4
+     - 30,600
+     - 163
+     - 2048x39
+     - 15
+     - 5
+     - 2
+     - 2,499
    * - Level 5
-     - 15,057
+     - 15,400
      - 163
      - 2048x39
      - 8
@@ -188,7 +188,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 1,333
    * - Level 6
-     - 12,665
+     - 13,000
      - 163
      - 2048x39
      - 7
@@ -196,7 +196,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 1,166
    * - Level 7
-     - 9,754
+     - 9,900
      - 227
      - 2048x39
      - 5
@@ -204,7 +204,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 833
    * - Level 8
-     - 1,834
+     - 1,900
      - 163
      - 2048x39
      - 1
@@ -212,7 +212,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 167
    * - Level 9
-     - 3,407
+     - 3,500
      - 163
      - 2048x39
      - 2
@@ -220,7 +220,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 333
    * - Level 10
-     - 2,481
+     - 2,550
      - 163
      - 2048x39
      - 2
@@ -228,15 +228,15 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 333
    * - Result
-     - 345,386
+     - 350,000
      - 20
      - 2048x39
-     - 169
+     - 171
      - 1
      - 22
-     - 28,155
+     - 28,489
 
-Every node memory takes its lookup request from the previous level's count and add in the same cycle, and that request must reach every group register of the memory. Level 4, with two groups over 14 tiles, is the widest of them. The result memory, with 22 groups over 169 tiles, takes its request from the registered pointer. None of these wires has been measured at full size, because the full-size design has not been laid out.
+Every node memory takes its lookup request from the previous level's count and add in the same cycle, and that request must reach every group register of the memory. Level 5, with two groups over 15 tiles, is the widest of them, and level 4 spreads over two groups of 14 tiles. The result memory, with 22 groups over 171 tiles, takes its request from the registered pointer. None of these wires has been measured at full size, because the full-size design has not been laid out.
 
 Slots and bank ports
 --------------------

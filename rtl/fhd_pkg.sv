@@ -209,11 +209,12 @@ package fhd_pkg;
   };
   localparam int unsigned RESULT_ROWS = 2048;
 `else
-  // Sized from the prefix-order high water of the rated table, plus reserve and working space
+  // Sized so that the capacity replay refuses nothing in the prefix-order load, the random-order
+  // load and its churn, on three table seeds, with merging in the node pools
   localparam int unsigned LEVEL_ROWS[LEVELS] = '{
-      2048, 5823, 8979, 19258, 28657, 15057, 12665, 9754, 1834, 3407, 2481
+      2048, 6100, 11300, 27200, 30600, 15400, 13000, 9900, 1900, 3500, 2550
   };
-  localparam int unsigned RESULT_ROWS = 345386;
+  localparam int unsigned RESULT_ROWS = 350000;
 `endif
 
   // Result bank

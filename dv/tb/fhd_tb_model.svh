@@ -43,17 +43,17 @@ localparam int Forever = 32'h7fff_ffff;
 // Pool sizes and block size classes
 localparam int PoolWords[PoolCount] = '{
     2048,
-    5823,
-    8979,
-    19258,
-    28657,
-    15057,
-    12665,
-    9754,
-    1834,
-    3407,
-    2481,
-    345386
+    6100,
+    11300,
+    27200,
+    30600,
+    15400,
+    13000,
+    9900,
+    1900,
+    3500,
+    2550,
+    350000
 };
 localparam int ClassCount = 22;
 localparam int SizeClasses[ClassCount] = '{

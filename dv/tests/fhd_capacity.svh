@@ -1187,9 +1187,7 @@ class fhd_test_capacity extends fhd_test_base;
     fhd_trie_usage family[2];
     longint counted[CapacityPools];
     int skips[CapacitySkipMax+1];
-    longint bits[2] = '{0, 0};
-    longint sized[CapacityPools];
-    longint listed;
+    longint needed_bits = 0;
     string text = "";
     family[0] = new();
     family[1] = new();
@@ -1213,22 +1211,17 @@ class fhd_test_capacity extends fhd_test_base;
     $display("== Trie shape of the table in %s order, scale %0d percent ==",
              random_load ? "random" : "prefix", scale_percent);
     $display("Skip rows by length in levels:%s", text);
-    $display(
-        "sized: high water plus reserve plus the largest block of one update (level 0 fixed).");
-    $display("pool  declared   needed     IPv4     IPv6  high water  listed     sized");
+    // Report the words the shape needs. The declared sizes come from the replay at those sizes,
+    // because the shadow's high water in an unbounded pool never splits a block.
+    $display("pool  declared   needed     IPv4     IPv6");
     for (int p = 0; p < CapacityPools; p++) begin
-      sized[p] = (p == 0) ? CapacityRootRows :
-          shape.high_water(p) + capacity_reserve(p) + capacity_working(p);
-      bits[0] += shape.needed[p] * capacity_row_bits(p);
-      bits[1] += sized[p] * capacity_row_bits(p);
-      listed = shape.listed_words(p);
-      $display("%4d  %8d  %7d  %7d  %7d  %10d  %6d  %8d", p, pool_words[p], shape.needed[p],
-               family[0].needed[p], family[1].needed[p], shape.high_water(p), listed, sized[p]);
+      needed_bits += shape.needed[p] * capacity_row_bits(p);
+      $display("%4d  %8d  %7d  %7d  %7d", p, pool_words[p], shape.needed[p], family[0].needed[p],
+               family[1].needed[p]);
     end
-    $display("Bits of the needed words: %0d (%0.2f per route), sized: %0d (limit %0d)", bits[0],
-             real'(bits[0]) / real'(CapacityBudgetRoutes), bits[1], CapacityBudgetBits);
+    $display("Bits of the needed words: %0d (%0.2f per route, limit %0d)", needed_bits,
+             real'(needed_bits) / real'(CapacityBudgetRoutes), CapacityBitsPerRoute);
     $display("");
-    report_figure("Figure of merit at the sizes of this table's high water", sized);
   endfunction
 
   // Bits of the node and result memories at the given rows, real and padded to tiles

@@ -127,7 +127,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
 - Layout (`make pnr FHD_UNIT=...`) has not passed after three attempts on fhd_res and two on fhd_ctl. The latest fhd_res run, with a floorplan sized around its macros (206 by 184 um), stopped in clock tree synthesis: the clock reaches the host table tiles about 290 ps after the flip-flops that drive their request pins at both corners, and hold repair reached its buffer limit after 3,104 buffers with 1,582 endpoints still failing hold (worst -146.0 ps), all at the tiles' data, address and enable pins. The best figures remain those of the earlier runs on their global-route databases (fhd_res setup +519.1 ps at WC and +914.2 ps at BC, hold +26.8 and +0.1 ps; fhd_ctl setup +774.0 and +932.5 ps, hold +54.2 and +32.8 ps), whose detailed routing did not finish before the machine ran out of memory, so there are no routed slack, DRC or unrouted-net figures. The port delays now follow the clock latency of each port's own capturing or launching register, and no run has measured them after clock tree synthesis. The router's memory is attributed, from the logs of those runs and not from a finished route, to the die area set by the macros in fhd_res (282 um square at 35 percent utilization, 4.9 million power vias) and to the crowded pin edge of fhd_ctl (71 percent of the pin slots).
 - Layout not attempted: fhd_key (its floorplan is in `syn/config.mk`) and the units past 40,000 cells at reduced size. Split by submodule, fhd_alloc's own logic (52,326 cells) and fhd_aupd's row store (41,588 cells) would still be past 40,000, and no submodule wrappers exist. These counts come from RTL before the skip-row update engine.
-- Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 4, two groups over 14 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 169 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists, and the design guide gives only tile-outline estimates.
+- Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 5, two groups over 15 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 171 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists, and the design guide gives only tile-outline estimates.
 - Full-size synthesis (`make synth`) took 2 h 1 min of wall time on a machine shared with other work, over an hour.
 - Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, and only seed 1 of smoke and random has run on it, so X propagation is checked only by the Icarus reset run. `make gate` builds its 22 block libraries one after another, about 32 minutes on a shared 8-core machine. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL and were not repeated.
 - Formal, route fence: `fhd_rupd_fence_long` runs the fence property to depth 44, where a split and a merge into a regular node publish (`fhd_rupd_reach_long`). It passes with node memories that return only skip rows the engine can write (levels 1 to 9, the target at level 10 or above), an assumption that `fhd_rupd_fence` in CI shares. Without it the job failed at step 42 on a skip row whose level count ran past level 10. A merge through a surviving ancestor was not reached within 44 steps. The walk itself does not bound a skip row's level count, so a corrupted node word could drive a bank index out of range.
