@@ -30,6 +30,8 @@ module fhd_acl_stash
   logic           [  TUPLE_CODES-1:0]                                active_code;
   acl_candidate_t [ STASH_LEAVES-1:0]                                leaves;
   acl_candidate_t [ STASH_LEAVES-1:0]                                leaves_q;
+  logic                                                              read_valid_q;
+  acl_rule_t                                                         read_rule_q;
 
   // Decide the ACL banks' update cycle one cycle ahead, as the banks do. The slot broadcast
   // crosses the whole block and the write enable reaches every entry, so the broadcast only
@@ -65,6 +67,25 @@ module fhd_acl_stash
       entry_rule[stash.wr_index]   <= stash.wr_entry.rule;
     end
   end
+
+  // Read one rule for the update engine. The engine never reads an entry in the cycle that
+  // entry is written, so the registered rule is the entry as it stands.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= stash.rd_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stash.rd_req) begin
+      read_rule_q <= entry_rule[stash.rd_index];
+    end
+  end
+
+  assign stash.rd_valid = read_valid_q;
+  assign stash.rd_rule  = read_rule_q;
 
   // Export contents
   always_comb begin

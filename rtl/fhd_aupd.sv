@@ -206,19 +206,33 @@ module fhd_aupd
   // Search the stash once the hash has answered. The identity and refill searches run on the
   // captured buckets, and the refill search settles during the row reads, at least two cycles
   // before the place step uses it.
-  logic                                                scan_valid;
-  logic                                                scan_hit;
-  logic         [STASH_INDEX_W-1:0]                    scan_hit_index;
-  logic                                                scan_free_found;
-  logic         [STASH_INDEX_W-1:0]                    scan_free_index;
-  logic         [     ACL_WAYS-1:0]                    refill_found;
-  logic         [     ACL_WAYS-1:0][STASH_INDEX_W-1:0] refill_index;
-  logic         [STASH_COUNT_W-1:0]                    stash_used;
-  stash_entry_t [STASH_ENTRIES-1:0]                    stash_entries;
-  logic         [STASH_INDEX_W-1:0]                    refill_select;
-  acl_rule_t                                           stash_rule;
+  logic                                                                 scan_valid;
+  logic                                                                 scan_hit;
+  logic         [STASH_INDEX_W-1:0]                                     scan_hit_index;
+  logic                                                                 scan_free_found;
+  logic         [STASH_INDEX_W-1:0]                                     scan_free_index;
+  logic         [     ACL_WAYS-1:0]                                     refill_found;
+  logic         [     ACL_WAYS-1:0][STASH_INDEX_W-1:0]                  refill_index;
+  logic         [STASH_COUNT_W-1:0]                                     stash_used;
+  stash_entry_t [STASH_ENTRIES-1:0]                                     stash_entries;
+  logic         [STASH_ENTRIES-1:0]                                     stash_valid;
+  logic         [STASH_ENTRIES-1:0][      TUPLE_W-1:0]                  stash_tuple;
+  logic         [STASH_ENTRIES-1:0][     ACL_WAYS-1:0][ACL_INDEX_W-1:0] stash_bucket;
+  range_ref_t   [STASH_ENTRIES-1:0]                                     stash_range0;
+  range_ref_t   [STASH_ENTRIES-1:0]                                     stash_range1;
+  logic         [STASH_INDEX_W-1:0]                                     refill_select;
+  acl_rule_t                                                            stash_rule;
 
+  // Take the fields the search compares from every entry, and whole rules through the read port
   assign stash_entries = stash.entries;
+
+  for (genvar e = 0; e < STASH_ENTRIES; e++) begin : g_stash_entry
+    assign stash_valid[e]  = stash_entries[e].valid;
+    assign stash_tuple[e]  = stash_entries[e].tuple;
+    assign stash_bucket[e] = stash_entries[e].bucket;
+    assign stash_range0[e] = stash_entries[e].rule.range0;
+    assign stash_range1[e] = stash_entries[e].rule.range1;
+  end
 
   fhd_aupd_stash_scan u_stash_scan (
       .clk(clk),
@@ -229,7 +243,15 @@ module fhd_aupd
       .range0(rule.range0),
       .range1(rule.range1),
       .bucket(acl_bucket),
-      .entries(stash_entries),
+      .entry_valid(stash_valid),
+      .entry_tuple(stash_tuple),
+      .entry_bucket(stash_bucket),
+      .entry_range0(stash_range0),
+      .entry_range1(stash_range1),
+      .read_req(stash.rd_req),
+      .read_index(stash.rd_index),
+      .read_valid(stash.rd_valid),
+      .read_rule(stash.rd_rule),
       .refill_select(refill_select),
       .out_valid(scan_valid),
       .hit(scan_hit),

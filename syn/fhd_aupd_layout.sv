@@ -44,11 +44,15 @@ module fhd_aupd_layout
     input  logic [HOST_WAYS-1:0]                   host_port_rvalid,
     input  logic [HOST_WAYS-1:0][  HOST_ROW_W-1:0] host_port_rdata,
 
-    // Stash write port and contents
+    // Stash write and read ports and contents
     output logic                                                      stash_wr_req,
     output logic [       STASH_INDEX_W-1:0]                           stash_wr_index,
     output logic [$bits(stash_entry_t)-1:0]                           stash_wr_entry,
     input  logic                                                      stash_wr_ack,
+    output logic                                                      stash_rd_req,
+    output logic [       STASH_INDEX_W-1:0]                           stash_rd_index,
+    input  logic                                                      stash_rd_valid,
+    input  logic [   $bits(acl_rule_t)-1:0]                           stash_rd_rule,
     input  logic [       STASH_ENTRIES-1:0][$bits(stash_entry_t)-1:0] stash_entries,
 
     // Occupancy
@@ -115,6 +119,10 @@ module fhd_aupd_layout
   assign stash_wr_index = stash.wr_index;
   assign stash_wr_entry = stash.wr_entry;
   assign stash.wr_ack = stash_wr_ack;
+  assign stash_rd_req = stash.rd_req;
+  assign stash_rd_index = stash.rd_index;
+  assign stash.rd_valid = stash_rd_valid;
+  assign stash.rd_rule = stash_rd_rule;
   assign stash.entries = stash_entries;
 
   assign stat_stash_used = stat.stash_used;

@@ -15,6 +15,11 @@ module fhd_acl_chk
     input logic         [STASH_INDEX_W-1:0]                  stash_index,
     input stash_entry_t                                      stash_entry,
     input logic                                              stash_ack,
+    input logic                                              stash_rd_req,
+    input logic         [STASH_INDEX_W-1:0]                  stash_rd_index,
+    input logic                                              stash_rd_valid,
+    input acl_rule_t                                         stash_rd_rule,
+    input stash_entry_t [STASH_ENTRIES-1:0]                  stash_entries,
     input logic         [    ACL_BANKS-1:0]                  update_req,
     input logic         [    ACL_BANKS-1:0]                  update_ack,
     input logic                                              verdict_valid,
@@ -67,6 +72,21 @@ module fhd_acl_chk
   // The stash compare one cycle after the probe relies on this
   assert property (@(posedge clk) disable iff (!rst_n) stash_ack |-> !probe_valid)
   else $error("stash write at the end of a probe cycle");
+
+  // A stash read answers in the next cycle with the rule the entry held when it was named
+  acl_rule_t stash_named_rule;
+
+  assign stash_named_rule = stash_entries[stash_rd_index].rule;
+
+  a_stash_read_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_valid == $past(stash_rd_req))
+  else $error("stash read answer not one cycle after its request");
+
+  a_stash_read_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_req |=> stash_rd_rule == $past(
+      stash_named_rule
+  ))
+  else $error("stash read returned another rule");
 
   // Count the cycles each bank port and the stash port has waited outside the sweep
   logic [PORTS-1:0]             port_req;
@@ -146,6 +166,11 @@ bind fhd_acl fhd_acl_chk u_acl_chk (
     .stash_index    (stash.wr_index),
     .stash_entry    (stash.wr_entry),
     .stash_ack      (stash.wr_ack),
+    .stash_rd_req   (stash.rd_req),
+    .stash_rd_index (stash.rd_index),
+    .stash_rd_valid (stash.rd_valid),
+    .stash_rd_rule  (stash.rd_rule),
+    .stash_entries  (stash.entries),
     .update_req     (update_req),
     .update_ack     (update_ack),
     .verdict_valid  (verdict.valid),

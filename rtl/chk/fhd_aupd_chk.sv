@@ -36,6 +36,12 @@ module fhd_aupd_chk
     input logic         [STASH_INDEX_W-1:0]                   stash_wr_index,
     input stash_entry_t                                       stash_wr_entry,
     input stash_entry_t [STASH_ENTRIES-1:0]                   stash_entries,
+    input logic                                               stash_rd_req,
+    input logic         [STASH_INDEX_W-1:0]                   stash_rd_index,
+    input logic                                               stash_rd_valid,
+    input logic                                               refill_take,
+    input logic         [STASH_INDEX_W-1:0]                   refill_select,
+    input acl_rule_t                                          refill_rule,
     input logic                                               publishing,
     input logic                                               searching,
     input logic                                               moving,
@@ -163,6 +169,20 @@ module fhd_aupd_chk
   a_stash_clear_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       stash_wr_req && !stash_wr_entry.valid |-> stash_entries[stash_wr_index].valid);
+
+  // Stash reads name a live entry while no stash write waits, and each is answered in the next
+  // cycle. The refill rule is the selected entry's own when the row builder takes it.
+  a_stash_read_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_valid == $past(stash_rd_req));
+  a_stash_read_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stash_rd_req |-> stash_entries[stash_rd_index].valid);
+  a_stash_read_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_req |-> !stash_wr_req);
+  a_refill_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refill_take |-> stash_entries[refill_select].valid &&
+      (refill_rule == stash_entries[refill_select].rule));
 
   // Find the entry of the command's identity by comparing every entry in full
   logic                     hash_seen_q;
@@ -441,6 +461,12 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .stash_wr_index(stash.wr_index),
     .stash_wr_entry(stash.wr_entry),
     .stash_entries(stash_entries),
+    .stash_rd_req(stash.rd_req),
+    .stash_rd_index(stash.rd_index),
+    .stash_rd_valid(stash.rd_valid),
+    .refill_take((state == S_WRITE) && write_last && refill),
+    .refill_select(refill_select),
+    .refill_rule(stash_rule),
     .publishing(publishing),
     .searching(searching),
     .moving(moving),

@@ -55,6 +55,20 @@ module fhd_acl_tb;
   assign tb.stash_ack = stash.wr_ack;
   assign tb.stash_entries = stash.entries;
 
+  // Read every stash entry in turn, so that the checker compares each answer with its entry
+  logic [STASH_INDEX_W-1:0] stash_read_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!tb.rst_n) begin
+      stash_read_index_q <= '0;
+    end else begin
+      stash_read_index_q <= stash_read_index_q + 1'b1;
+    end
+  end
+
+  assign stash.rd_req = tb.rst_n;
+  assign stash.rd_index = stash_read_index_q;
+
   assign tb.verdict_valid = verdict.valid;
   assign tb.verdict_hit = verdict.hit;
   assign tb.verdict_rule_id = verdict.rule_id;

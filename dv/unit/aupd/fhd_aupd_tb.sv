@@ -123,6 +123,24 @@ module fhd_aupd_tb;
   end
 
   assign stash.entries = stash_q;
+
+  // Answer stash reads in the next cycle, as the stash does
+  logic      stash_read_valid_q;
+  acl_rule_t stash_read_rule_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_read_valid_q <= 1'b0;
+    end else begin
+      stash_read_valid_q <= stash.rd_req;
+    end
+    if (stash.rd_req) begin
+      stash_read_rule_q <= stash_q[stash.rd_index].rule;
+    end
+  end
+
+  assign stash.rd_valid = stash_read_valid_q;
+  assign stash.rd_rule = stash_read_rule_q;
   assign tb.stash = stash_q;
   assign tb.stash_used = stat.stash_used;
 
