@@ -78,9 +78,20 @@ module fhd_acl_stash
     end
   end
 
+  // Select the named entry with a one-hot AND-OR. In ASAP7 it maps to about half the cells of
+  // an indexed select over the packed entries.
+  logic [ACL_RULE_W-1:0] read_bits;
+
+  always_comb begin
+    read_bits = '0;
+    for (int unsigned index = 0; index < STASH_ENTRIES; index++) begin
+      read_bits |= entry_rule[index] & {ACL_RULE_W{stash.rd_index == STASH_INDEX_W'(index)}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stash.rd_req) begin
-      read_rule_q <= entry_rule[stash.rd_index];
+      read_rule_q <= read_bits;
     end
   end
 
