@@ -30,6 +30,8 @@ module fhd_acl_stash
   logic           [  TUPLE_CODES-1:0]                                active_code;
   acl_candidate_t [ STASH_LEAVES-1:0]                                leaves;
   acl_candidate_t [ STASH_LEAVES-1:0]                                leaves_q;
+  logic                                                              read_valid_q;
+  acl_rule_t                                                         read_rule_q;
 
   // Decide the ACL banks' update cycle one cycle ahead, as the banks do. The slot broadcast
   // crosses the whole block and the write enable reaches every entry, so the broadcast only
@@ -65,6 +67,36 @@ module fhd_acl_stash
       entry_rule[stash.wr_index]   <= stash.wr_entry.rule;
     end
   end
+
+  // Read one rule for the update engine. The engine never reads an entry in the cycle that
+  // entry is written, so the registered rule is the entry as it stands.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= stash.rd_req;
+    end
+  end
+
+  // Select the named entry with a one-hot AND-OR. In ASAP7 it maps to about half the cells of
+  // an indexed select over the packed entries.
+  logic [ACL_RULE_W-1:0] read_bits;
+
+  always_comb begin
+    read_bits = '0;
+    for (int unsigned index = 0; index < STASH_ENTRIES; index++) begin
+      read_bits |= entry_rule[index] & {ACL_RULE_W{stash.rd_index == STASH_INDEX_W'(index)}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stash.rd_req) begin
+      read_rule_q <= read_bits;
+    end
+  end
+
+  assign stash.rd_valid = read_valid_q;
+  assign stash.rd_rule  = read_rule_q;
 
   // Export contents
   always_comb begin
