@@ -228,6 +228,7 @@ module fhd_trie_level
   if (SKIP_ROWS) begin : g_skip
     logic [SKIP_MAX_LEVELS-1:0] group_differs;
     logic [SKIP_MAX_LEVELS-1:0] group_used;
+    logic                       levels_ok;
     logic                       unused_skip;
 
     for (genvar group = 0; group < SKIP_MAX_LEVELS; group++) begin : g_group
@@ -235,7 +236,7 @@ module fhd_trie_level
 
       assign group_used[group] = (skip.levels > SKIP_LEVELS_W'(group));
 
-      // A chain never holds a level-10 node, so a group that would reach it never matches
+      // A group that would reach level 10 is only used by a row that fails the level bound
       if (LEVEL + group + 1 < LEVELS) begin : g_compare
         assign group_differs[group] =
             (data_key[CHILD_MSB-STRIDE*group-:STRIDE] != skip.key[STORED_MSB-:STRIDE]);
@@ -243,19 +244,22 @@ module fhd_trie_level
         logic unused_stored;
 
         assign unused_stored = ^skip.key[STORED_MSB-:STRIDE];
-        assign group_differs[group] = 1'b1;
+        assign group_differs[group] = 1'b0;
       end
     end
 
+    // End the walk at a row whose chain would pass the last level, as on a mismatch
+    assign levels_ok = skip_levels_ok(LEVEL, skip.levels);
+
     assign is_skip = rdata[ROW_TYPE_BIT];
-    assign skip_match = ~|(group_differs & group_used);
+    assign skip_match = levels_ok && ~|(group_differs & group_used);
     assign unused_skip = ^skip.reserved;
   end else begin : g_no_skip
-    // Levels 0 and 10 hold regular nodes only, and the checker watches their type bit
-    logic unused_type;
+    // Levels 0 and 10 hold regular nodes only, so a row typed as a skip row ends the walk
+    logic unused_skip;
 
-    assign unused_type = rdata[ROW_TYPE_BIT];
-    assign is_skip = 1'b0;
+    assign unused_skip = ^{skip.reserved, skip.key};
+    assign is_skip = rdata[ROW_TYPE_BIT];
     assign skip_match = 1'b0;
   end
 

@@ -51,10 +51,19 @@ module fhd_trie_level_chk
       passing |-> out_active && out_addr == data_addr && out_pass == data_pass - 1'b1 &&
       out_hit == data_hit && (!data_hit || out_ptr == data_ptr));
 
+  // A walk that goes on never carries a pass count beyond the last level
+  if (LEVEL + 1 < LEVELS) begin : g_pass_bound
+    a_pass_in_levels :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid && out_active |-> 32'(out_pass) <= LEVELS - 2 - LEVEL);
+  end
+
   if (!SKIP_ROWS) begin : g_regular_only
-    // Levels 0 and 10 hold regular rows only, and no skip row passes level 10
-    a_no_skip_row :
-    assert property (@(posedge clk) disable iff (!rst_n) data_read |-> !row_skip);
+    // Levels 0 and 10 hold regular rows only, so a row typed as a skip row ends the walk there
+    a_skip_row_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        data_read && row_skip |-> !out_active && out_hit == data_hit
+        && (!data_hit || out_ptr == data_ptr));
 
     if (LEVEL == LEVELS - 1) begin : g_last
       a_last_not_passed :
@@ -68,6 +77,7 @@ module fhd_trie_level_chk
     logic [SKIP_KEY_W-1:0] window;
     logic [SKIP_KEY_W-1:0] used;
     logic                  taken;
+    logic                  levels_ok;
     logic                  chain_match;
 
     // Line up the key bits from this level with the stored chain bits
@@ -75,20 +85,27 @@ module fhd_trie_level_chk
     assign window = padded_key[PADDED_W-1-:SKIP_KEY_W];
     assign used = ~({SKIP_KEY_W{1'b1}} >> (STRIDE * skip.levels));
     assign taken = data_read && row_skip;
+    assign levels_ok = (skip.levels != '0) && (skip.levels <= SKIP_LEVELS_W'(MAX_CHAIN));
     assign chain_match = (((window ^ skip.key) & used) == '0);
 
-    // A skip row stands for one to 10 - k levels, and its unused key bits are zero
-    a_skip_length :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        taken |-> skip.levels != '0 && skip.levels <= SKIP_LEVELS_W'(MAX_CHAIN));
-
+    // A row the engine writes has its unused key bits zero
     a_skip_unused_key :
-    assert property (@(posedge clk) disable iff (!rst_n) taken |-> (skip.key & ~used) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        taken && levels_ok |-> (skip.key & ~used) == '0);
 
     // A skip row holds no results, so the best match stands
     a_skip_keeps_best :
     assert property (@(posedge clk) disable iff (!rst_n)
         taken |-> out_hit == data_hit && (!data_hit || out_ptr == data_ptr));
+
+    // A row whose chain would pass the last level ends the walk like a mismatch, and so does
+    // the free-block tag of a node pool
+    a_skip_bad_levels_end :
+    assert property (@(posedge clk) disable iff (!rst_n) taken && !levels_ok |-> !out_active);
+
+    a_free_tag_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        taken && skip.levels == FREE_TAG_LEVELS |-> !out_active);
 
     // A mismatch ends the walk, and a match carries the target and the levels to pass
     a_skip_mismatch_ends :
@@ -96,7 +113,7 @@ module fhd_trie_level_chk
 
     a_skip_match_follows :
     assert property (@(posedge clk) disable iff (!rst_n)
-        taken && chain_match |-> out_active && out_addr == skip.target &&
+        taken && levels_ok && chain_match |-> out_active && out_addr == skip.target &&
         out_pass == skip.levels - 1'b1);
   end
 
