@@ -32,17 +32,6 @@ package fhd_rupd_pkg;
     end
   endfunction
 
-  // Six key bits that a level consumes
-  function automatic logic [EXT_INDEX_W-1:0] chunk_of(input logic [TRIE_KEY_W-1:0] trie_key,
-                                                      input logic [LEVEL_W-1:0] at_level);
-    chunk_of = '0;
-    for (int unsigned index = 0; index < LEVELS; index++) begin
-      if (at_level == LEVEL_W'(index)) begin
-        chunk_of = trie_key[TRIE_KEY_W-1-STRIDE*index-:STRIDE];
-      end
-    end
-  endfunction
-
   // Level whose node holds a trie length, with /66 kept at level 10
   function automatic logic [LEVEL_W-1:0] level_of(input logic [LENGTH_W-1:0] trie_length);
     level_of = '0;
@@ -66,23 +55,24 @@ package fhd_rupd_pkg;
     end
   endfunction
 
+  // Six key bits that a level consumes
+  function automatic logic [EXT_INDEX_W-1:0] chunk_of(input logic [TRIE_KEY_W-1:0] trie_key,
+                                                      input logic [LEVEL_W-1:0] at_level);
+    return EXT_INDEX_W'(key_window(trie_key, at_level) >> (SKIP_KEY_W - STRIDE));
+  endfunction
+
+  // Six bits of a skip key at the given position in its chain, taken as a key from level 0
+  function automatic logic [EXT_INDEX_W-1:0] skip_chunk(input logic [SKIP_KEY_W-1:0] skip_key,
+                                                        input logic [LEVEL_W-1:0] position);
+    return chunk_of({skip_key, (TRIE_KEY_W - SKIP_KEY_W)'(0)}, position);
+  endfunction
+
   // Keep the top six bits per level of a skip key and clear the rest
   function automatic logic [SKIP_KEY_W-1:0] skip_key_mask(input logic [LEVEL_W-1:0] levels);
     skip_key_mask = '0;
     for (int unsigned index = 0; index < SKIP_MAX_LEVELS; index++) begin
       if (LEVEL_W'(index) < levels) begin
         skip_key_mask[SKIP_KEY_W-1-STRIDE*index-:STRIDE] = '1;
-      end
-    end
-  endfunction
-
-  // Six bits of a skip key at the given position in its chain
-  function automatic logic [EXT_INDEX_W-1:0] skip_chunk(input logic [SKIP_KEY_W-1:0] skip_key,
-                                                        input logic [LEVEL_W-1:0] position);
-    skip_chunk = '0;
-    for (int unsigned index = 0; index < SKIP_MAX_LEVELS; index++) begin
-      if (position == LEVEL_W'(index)) begin
-        skip_chunk = skip_key[SKIP_KEY_W-1-STRIDE*index-:STRIDE];
       end
     end
   endfunction
