@@ -16,6 +16,7 @@ rtl/fhd_acl_out_if.sv
 rtl/fhd_stash_if.sv
 rtl/fhd_stat_if.sv
 rtl/fhd_alloc_if.sv
+rtl/fhd_rupd_access_if.sv
 rtl/fhd_h3_fold.sv
 rtl/fhd_ram_sp.sv
 rtl/fhd_bank.sv

@@ -58,6 +58,7 @@ module fhd_rupd
   logic       [      COUNT_W-1:0]                   ext_total;
   logic       [      COUNT_W-1:0]                   ext_below;
   logic                                             skip_stop;
+  logic                                             bad_row;
   logic       [      LEVEL_W-1:0]                   split_level;
   skip_t                                            skip_fields;
   logic                                             above_valid;
@@ -114,11 +115,6 @@ module fhd_rupd
   logic       [ BLOCK_ADDR_W-1:0]                   copy_dst;
   logic       [      COUNT_W-1:0]                   copy_count;
   logic       [      COUNT_W-1:0]                   copy_rank;
-  logic                                             copy_req;
-  logic                                             copy_we;
-  logic       [       BANK_W-1:0]                   copy_bank;
-  logic       [ BLOCK_ADDR_W-1:0]                   copy_addr;
-  logic       [       WORD_W-1:0]                   copy_wdata;
   logic       [        POOLS-1:0]                   fresh_pending;
   logic       [       WORD_W-1:0]                   fresh_word            [POOLS];
 
@@ -135,11 +131,7 @@ module fhd_rupd
   logic       [      LEVEL_W-1:0]                   skip_publish_level;
   logic       [  NODE_ADDR_W-1:0]                   skip_publish_addr;
   node7_t                                           skip_publish_word;
-  logic                                             skip_req;
-  logic                                             skip_we;
-  logic       [       BANK_W-1:0]                   skip_bank;
-  logic       [ BLOCK_ADDR_W-1:0]                   skip_addr;
-  logic       [       WORD_W-1:0]                   skip_wdata;
+  logic                                             skip_bad_row;
 
   // Publishing write
   logic                                             publish_root;
@@ -176,6 +168,9 @@ module fhd_rupd
 
   logic       [        POOLS-1:0]                   alloc_pending;
   logic       [       POOL_W-1:0]                   alloc_pool;
+
+  fhd_rupd_access_if copy_access ();
+  fhd_rupd_access_if skip_access ();
 
   // Capture a command
   assign cmd.ready = (state == S_IDLE);
@@ -231,6 +226,7 @@ module fhd_rupd
       .ext_total(ext_total),
       .ext_below(ext_below),
       .skip_stop(skip_stop),
+      .bad_row(bad_row),
       .split_level(split_level),
       .skip_fields(skip_fields),
       .above_valid(above_valid),
@@ -354,14 +350,7 @@ module fhd_rupd
       .rank(copy_rank),
       .fresh(fresh_word[copy_pool]),
       .done(copy_done),
-      .acc_req(copy_req),
-      .acc_we(copy_we),
-      .acc_bank(copy_bank),
-      .acc_addr(copy_addr),
-      .acc_wdata(copy_wdata),
-      .acc_ack(acc_ack),
-      .acc_rvalid(acc_rvalid),
-      .acc_rdata(acc_rdata)
+      .access(copy_access)
   );
 
   fhd_rupd_skip u_skip (
@@ -409,14 +398,8 @@ module fhd_rupd
       .publish_level(skip_publish_level),
       .publish_addr(skip_publish_addr),
       .publish_word(skip_publish_word),
-      .acc_req(skip_req),
-      .acc_we(skip_we),
-      .acc_bank(skip_bank),
-      .acc_addr(skip_addr),
-      .acc_wdata(skip_wdata),
-      .acc_ack(acc_ack),
-      .acc_rvalid(acc_rvalid),
-      .acc_rdata(acc_rdata)
+      .bad_row(skip_bad_row),
+      .access(skip_access)
   );
 
   // Publishing word with the fresh block linked in
@@ -444,19 +427,26 @@ module fhd_rupd
       acc_addr  = walk_addr;
       acc_wdata = '0;
     end else if (state == S_COPY) begin
-      acc_req   = copy_req;
-      acc_we    = copy_we;
-      acc_bank  = copy_bank;
-      acc_addr  = copy_addr;
-      acc_wdata = copy_wdata;
+      acc_req   = copy_access.req;
+      acc_we    = copy_access.we;
+      acc_bank  = copy_access.bank;
+      acc_addr  = copy_access.addr;
+      acc_wdata = copy_access.wdata;
     end else if (state == S_SKIP_READ || state == S_SKIP_WRITE) begin
-      acc_req   = skip_req;
-      acc_we    = skip_we;
-      acc_bank  = skip_bank;
-      acc_addr  = skip_addr;
-      acc_wdata = skip_wdata;
+      acc_req   = skip_access.req;
+      acc_we    = skip_access.we;
+      acc_bank  = skip_access.bank;
+      acc_addr  = skip_access.addr;
+      acc_wdata = skip_access.wdata;
     end
   end
+
+  assign copy_access.ack    = acc_ack;
+  assign copy_access.rvalid = acc_rvalid;
+  assign copy_access.rdata  = acc_rdata;
+  assign skip_access.ack    = acc_ack;
+  assign skip_access.rvalid = acc_rvalid;
+  assign skip_access.rdata  = acc_rdata;
 
   // Route the engine's accesses to the banks
   always_comb begin
@@ -578,7 +568,11 @@ module fhd_rupd
           state <= (opcode == OP_ROUTE_INSERT) ? S_CHECK : S_ALLOC;
           publish_level <= level;
           publish_addr <= node_addr;
-          if (!root_found) begin
+          if (bad_row) begin
+            // The walk met a skip row it must not follow, so the command changes nothing
+            status <= ST_BAD_ROW;
+            state  <= S_DONE;
+          end else if (!root_found) begin
             if (opcode == OP_ROUTE_INSERT) begin
               // Start a new VRF from a fresh root
               branch <= 1'b1;
@@ -746,7 +740,10 @@ module fhd_rupd
 
         // Take the blocks that the skip row work found it needs
         S_SKIP_READ: begin
-          if (skip_read_done) begin
+          if (skip_read_done && skip_bad_row) begin
+            status <= ST_BAD_ROW;
+            state  <= S_DONE;
+          end else if (skip_read_done) begin
             need_mask <= skip_need_mask;
             copy_pool <= skip_wide_pool;
             copy_class <= skip_wide_class;

@@ -5,25 +5,18 @@ module fhd_rupd_copy
   import fhd_alloc_pkg::*;
   import fhd_rupd_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    start,
-    input  logic                    remove,
-    input  logic [      BANK_W-1:0] bank,
-    input  logic [BLOCK_ADDR_W-1:0] src,
-    input  logic [BLOCK_ADDR_W-1:0] dst,
-    input  logic [     COUNT_W-1:0] count,
-    input  logic [     COUNT_W-1:0] rank,
-    input  logic [      WORD_W-1:0] fresh,
-    output logic                    done,
-    output logic                    acc_req,
-    output logic                    acc_we,
-    output logic [      BANK_W-1:0] acc_bank,
-    output logic [BLOCK_ADDR_W-1:0] acc_addr,
-    output logic [      WORD_W-1:0] acc_wdata,
-    input  logic                    acc_ack,
-    input  logic                    acc_rvalid,
-    input  logic [      WORD_W-1:0] acc_rdata
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      start,
+    input  logic                                      remove,
+    input  logic                   [      BANK_W-1:0] bank,
+    input  logic                   [BLOCK_ADDR_W-1:0] src,
+    input  logic                   [BLOCK_ADDR_W-1:0] dst,
+    input  logic                   [     COUNT_W-1:0] count,
+    input  logic                   [     COUNT_W-1:0] rank,
+    input  logic                   [      WORD_W-1:0] fresh,
+    output logic                                      done,
+           fhd_rupd_access_if.unit                    access
 );
 
   typedef enum logic [2:0] {
@@ -37,6 +30,7 @@ module fhd_rupd_copy
   state_e               state;
   logic   [COUNT_W-1:0] index;
   logic   [COUNT_W-1:0] offset;
+  logic   [ WORD_W-1:0] wdata;
 
   // Source word for each destination word, skipping the removed entry or the new one
   always_comb begin
@@ -48,16 +42,18 @@ module fhd_rupd_copy
     end
   end
 
-  assign acc_req  = (state == C_READ) || (state == C_WRITE);
-  assign acc_we   = (state == C_WRITE);
-  assign acc_bank = bank;
+  assign access.req  = (state == C_READ) || (state == C_WRITE);
+  assign access.we   = (state == C_WRITE);
+  assign access.bank = bank;
 
   always_comb begin
-    acc_addr = dst + BLOCK_ADDR_W'(index);
+    access.addr = dst + BLOCK_ADDR_W'(index);
     if (state == C_READ) begin
-      acc_addr = src + BLOCK_ADDR_W'(offset);
+      access.addr = src + BLOCK_ADDR_W'(offset);
     end
   end
+
+  assign access.wdata = wdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,7 +75,7 @@ module fhd_rupd_copy
             done  <= 1'b1;
             state <= C_IDLE;
           end else if (!remove && index == rank) begin
-            acc_wdata <= fresh;
+            wdata <= fresh;
             state <= C_WRITE;
           end else begin
             state <= C_READ;
@@ -87,20 +83,20 @@ module fhd_rupd_copy
         end
 
         C_READ: begin
-          if (acc_ack) begin
+          if (access.ack) begin
             state <= C_WAIT;
           end
         end
 
         C_WAIT: begin
-          if (acc_rvalid) begin
-            acc_wdata <= acc_rdata;
+          if (access.rvalid) begin
+            wdata <= access.rdata;
             state <= C_WRITE;
           end
         end
 
         C_WRITE: begin
-          if (acc_ack) begin
+          if (access.ack) begin
             index <= index + 1'b1;
             state <= C_NEXT;
           end

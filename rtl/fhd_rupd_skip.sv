@@ -5,61 +5,55 @@ module fhd_rupd_skip
   import fhd_alloc_pkg::*;
   import fhd_rupd_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  skip_mode_e                                      mode,
-    input  logic                                            read_go,
-    input  logic                                            write_go,
-    input  logic                                            cancel,
-    output logic                                            read_done,
-    output logic                                            write_done,
-    input  logic       [  TRIE_KEY_W-1:0]                   key,
-    input  logic       [  NEXT_HOP_W-1:0]                   next_hop,
-    input  logic       [     LEVEL_W-1:0]                   prefix_level,
-    input  logic                                            long_prefix,
-    input  logic                                            slash48,
-    input  logic       [ INT_INDEX_W-1:0]                   int_index,
-    input  logic       [     LEVEL_W-1:0]                   level,
-    input  logic       [ NODE_ADDR_W-1:0]                   node_addr,
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  skip_mode_e                                                 mode,
+    input  logic                                                       read_go,
+    input  logic                                                       write_go,
+    input  logic                                                       cancel,
+    output logic                                                       read_done,
+    output logic                                                       write_done,
+    input  logic                   [ TRIE_KEY_W-1:0]                   key,
+    input  logic                   [ NEXT_HOP_W-1:0]                   next_hop,
+    input  logic                   [    LEVEL_W-1:0]                   prefix_level,
+    input  logic                                                       long_prefix,
+    input  logic                                                       slash48,
+    input  logic                   [INT_INDEX_W-1:0]                   int_index,
+    input  logic                   [    LEVEL_W-1:0]                   level,
+    input  logic                   [NODE_ADDR_W-1:0]                   node_addr,
     // The reserved bits of a skip row are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  skip_t                                           skip_fields,
+    input  skip_t                                                      skip_fields,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [     LEVEL_W-1:0]                   split_level,
-    input  node7_t                                          node_cleared,
-    input  logic                                            above_valid,
-    input  logic       [     LEVEL_W-1:0]                   above_level,
-    input  logic       [ NODE_ADDR_W-1:0]                   above_addr,
-    input  skip_t                                           above_fields,
-    input  logic       [     LEVEL_W-1:0]                   survivor_level,
-    input  logic       [ NODE_ADDR_W-1:0]                   survivor_addr,
-    input  logic       [     COUNT_W-1:0]                   survivor_rank,
-    input  node7_t                                          survivor_cleared,
-    input  logic                                            survivor_above_valid,
-    input  logic       [     LEVEL_W-1:0]                   survivor_above_level,
-    input  logic       [ NODE_ADDR_W-1:0]                   survivor_above_addr,
-    input  skip_t                                           survivor_above_fields,
-    input  logic       [       POOLS-1:0]                   empty_unlink_mask,
-    input  logic       [       POOLS-1:0][BLOCK_ADDR_W-1:0] empty_unlink_base,
-    input  logic       [       POOLS-1:0][     CLASS_W-1:0] empty_unlink_class,
-    input  logic       [       POOLS-1:0][BLOCK_ADDR_W-1:0] block_base,
-    output logic       [       POOLS-1:0]                   need_mask,
-    output logic       [      POOL_W-1:0]                   wide_pool,
-    output logic       [     CLASS_W-1:0]                   wide_class,
-    output logic       [       POOLS-1:0]                   unlink_mask,
-    output logic       [       POOLS-1:0][BLOCK_ADDR_W-1:0] unlink_base,
-    output logic       [       POOLS-1:0][     CLASS_W-1:0] unlink_class,
-    output logic       [     LEVEL_W-1:0]                   publish_level,
-    output logic       [ NODE_ADDR_W-1:0]                   publish_addr,
-    output node7_t                                          publish_word,
-    output logic                                            acc_req,
-    output logic                                            acc_we,
-    output logic       [      BANK_W-1:0]                   acc_bank,
-    output logic       [BLOCK_ADDR_W-1:0]                   acc_addr,
-    output logic       [      WORD_W-1:0]                   acc_wdata,
-    input  logic                                            acc_ack,
-    input  logic                                            acc_rvalid,
-    input  logic       [      WORD_W-1:0]                   acc_rdata
+    input  logic                   [    LEVEL_W-1:0]                   split_level,
+    input  node7_t                                                     node_cleared,
+    input  logic                                                       above_valid,
+    input  logic                   [    LEVEL_W-1:0]                   above_level,
+    input  logic                   [NODE_ADDR_W-1:0]                   above_addr,
+    input  skip_t                                                      above_fields,
+    input  logic                   [    LEVEL_W-1:0]                   survivor_level,
+    input  logic                   [NODE_ADDR_W-1:0]                   survivor_addr,
+    input  logic                   [    COUNT_W-1:0]                   survivor_rank,
+    input  node7_t                                                     survivor_cleared,
+    input  logic                                                       survivor_above_valid,
+    input  logic                   [    LEVEL_W-1:0]                   survivor_above_level,
+    input  logic                   [NODE_ADDR_W-1:0]                   survivor_above_addr,
+    input  skip_t                                                      survivor_above_fields,
+    input  logic                   [      POOLS-1:0]                   empty_unlink_mask,
+    input  logic                   [      POOLS-1:0][BLOCK_ADDR_W-1:0] empty_unlink_base,
+    input  logic                   [      POOLS-1:0][     CLASS_W-1:0] empty_unlink_class,
+    input  logic                   [      POOLS-1:0][BLOCK_ADDR_W-1:0] block_base,
+    output logic                   [      POOLS-1:0]                   need_mask,
+    output logic                   [     POOL_W-1:0]                   wide_pool,
+    output logic                   [    CLASS_W-1:0]                   wide_class,
+    output logic                   [      POOLS-1:0]                   unlink_mask,
+    output logic                   [      POOLS-1:0][BLOCK_ADDR_W-1:0] unlink_base,
+    output logic                   [      POOLS-1:0][     CLASS_W-1:0] unlink_class,
+    output logic                   [    LEVEL_W-1:0]                   publish_level,
+    output logic                   [NODE_ADDR_W-1:0]                   publish_addr,
+    output node7_t                                                     publish_word,
+    output logic                                                       bad_row,
+           fhd_rupd_access_if.unit                                     access
 );
 
   localparam int unsigned WRITES = 5;
@@ -311,18 +305,24 @@ module fhd_rupd_skip
     end
   end
 
+  // Refuse a row read here that is typed as a skip row and would pass the last level, because
+  // a split copies it and a merge absorbs its chain
+  assign bad_row = read_valid && read_row.skip && !skip_levels_ok(
+      32'(read_level), child_fields.levels
+  );
+
   // Pass through the writes in order
-  assign acc_req = (state == K_READ) || (state == K_WRITE);
-  assign acc_we  = (state == K_WRITE);
+  assign access.req = (state == K_READ) || (state == K_WRITE);
+  assign access.we = (state == K_WRITE);
 
   always_comb begin
-    acc_bank  = BANK_W'(read_level);
-    acc_addr  = BLOCK_ADDR_W'(read_addr);
-    acc_wdata = '0;
+    access.bank  = BANK_W'(read_level);
+    access.addr  = BLOCK_ADDR_W'(read_addr);
+    access.wdata = '0;
     if (state == K_WRITE) begin
-      acc_bank  = write_bank[write_index];
-      acc_addr  = write_addr[write_index];
-      acc_wdata = write_word[write_index];
+      access.bank  = write_bank[write_index];
+      access.addr  = write_addr[write_index];
+      access.wdata = write_word[write_index];
     end
   end
 
@@ -348,14 +348,14 @@ module fhd_rupd_skip
         end
 
         K_READ: begin
-          if (acc_ack) begin
+          if (access.ack) begin
             state <= K_WAIT;
           end
         end
 
         K_WAIT: begin
-          if (acc_rvalid) begin
-            read_word <= acc_rdata;
+          if (access.rvalid) begin
+            read_word <= access.rdata;
             read_done <= 1'b1;
             state <= K_HOLD;
           end
@@ -383,7 +383,7 @@ module fhd_rupd_skip
         end
 
         K_WRITE: begin
-          if (acc_ack) begin
+          if (access.ack) begin
             write_index <= write_index + 1'b1;
             state <= K_NEXT;
           end

@@ -31,6 +31,7 @@ module fhd_rupd_walk
     output logic    [      COUNT_W-1:0]                   ext_total,
     output logic    [      COUNT_W-1:0]                   ext_below,
     output logic                                          skip_stop,
+    output logic                                          bad_row,
     output logic    [      LEVEL_W-1:0]                   split_level,
     output skip_t                                         skip_fields,
     output logic                                          above_valid,
@@ -98,6 +99,7 @@ module fhd_rupd_walk
   logic                                       split_found;
   logic   [    LEVEL_W-1:0]                   split_offset;
   logic                                       split_hit;
+  logic                                       levels_bad;
   logic   [    LEVEL_W-1:0]                   split_at;
   logic   [     LEVELS-1:0]                   row_block_valid;
   logic   [     LEVELS-1:0][BLOCK_ADDR_W-1:0] row_block_base;
@@ -184,11 +186,13 @@ module fhd_rupd_walk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      split_hit <= 1'b0;
-      split_at  <= '0;
+      split_hit  <= 1'b0;
+      split_at   <= '0;
+      levels_bad <= 1'b0;
     end else if (state == W_NODE_COUNT) begin
-      split_hit <= node_skip && split_found;
-      split_at  <= level + split_offset;
+      split_hit  <= node_skip && split_found;
+      split_at   <= level + split_offset;
+      levels_bad <= !skip_levels_ok(32'(level), row_fields.levels);
     end
   end
 
@@ -215,6 +219,7 @@ module fhd_rupd_walk
       survivor_valid <= 1'b0;
       survivor_level <= '0;
       skip_stop <= 1'b0;
+      bad_row <= 1'b0;
       above_valid <= 1'b0;
       survivor_above_valid <= 1'b0;
       row_block_valid <= '0;
@@ -228,6 +233,7 @@ module fhd_rupd_walk
             root_found <= 1'b0;
             survivor_valid <= 1'b0;
             skip_stop <= 1'b0;
+            bad_row <= 1'b0;
             above_valid <= 1'b0;
             survivor_above_valid <= 1'b0;
             row_block_valid <= '0;
@@ -268,12 +274,12 @@ module fhd_rupd_walk
           end
         end
 
-        // Only level-7 rows carry the /48 bitmap, and level-0 rows are never skip rows
+        // Only level-7 rows carry the /48 bitmap
         W_NODE_WAIT: begin
           if (acc_rvalid) begin
             node.node <= acc_rdata[NODE_FIELDS_W-1:0];
             node.skip <= 1'b0;
-            node_skip <= (level != '0) && acc_rdata[ROW_TYPE_BIT];
+            node_skip <= acc_rdata[ROW_TYPE_BIT];
             node.slash48_bitmap <= (level == LEVEL_W'(SLASH48_LEVEL))
                 ? acc_rdata[NODE7_W-1-:SLASH48_BITMAP_W] : '0;
             state <= W_NODE_COUNT;
@@ -284,10 +290,16 @@ module fhd_rupd_walk
           state <= W_NODE_STEP;
         end
 
-        // Pass a matching skip row to its target, or stop where the key leaves it
+        // Pass a matching skip row to its target, or stop where the key leaves it. A skip row
+        // at level 0 or 10, or whose chain would pass level 10, is never followed, so no bank
+        // index goes past the last level.
         W_NODE_STEP: begin
           if (node_skip) begin
-            if (split_hit) begin
+            if (levels_bad) begin
+              bad_row <= 1'b1;
+              done <= 1'b1;
+              state <= W_IDLE;
+            end else if (split_hit) begin
               skip_stop <= 1'b1;
               done <= 1'b1;
               state <= W_IDLE;

@@ -105,21 +105,6 @@ module fhd_rupd_formal
     end
 
     assign node_port[level].rvalid = reads[LAT_NODE-1];
-
-    // Return only skip rows that the engine can write: at levels 1 to 9, one to nine levels
-    // long, with the target at level 10 or above. A word the engine never writes could send
-    // the walk past the last bank.
-    skip_t returned_skip;
-
-    assign returned_skip = skip_t'(node_rdata[level][NODE_FIELDS_W-1:0]);
-
-    always_comb begin
-      if (node_port[level].rvalid && node_rdata[level][ROW_TYPE_BIT]) begin
-        assume (level >= SKIP_FIRST_LEVEL && returned_skip.levels != '0
-            && 32'(returned_skip.levels) <= SKIP_MAX_LEVELS
-            && level + 32'(returned_skip.levels) <= LEVELS - 1);
-      end
-    end
   end
 
   logic [LAT_ROOT-1:0] root_reads;
@@ -184,6 +169,27 @@ module fhd_rupd_formal
   // Raise the publication exactly in the cycle its write is granted
   a_publish_written :
   assert property (@(posedge clk) !rst_n || !route_cmd.publish || write_ack);
+
+  // Read only the root table and node levels 0 to 10, whatever the memories return
+  a_walk_in_levels :
+  assert property (@(posedge clk)
+      !rst_n || !u_rupd.walk_req || u_rupd.walk_bank < BANK_W'(LEVELS)
+      || u_rupd.walk_bank == BANK_W'(BANK_ROOT));
+
+  // Complete a command that meets a row it must not follow with no write of its own
+  logic wrote;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || route_cmd.done) begin
+      wrote <= 1'b0;
+    end else if (|(u_rupd.own_req & u_rupd.own_we & u_rupd.own_ack)) begin
+      wrote <= 1'b1;
+    end
+  end
+
+  a_bad_row_quiet :
+  assert property (@(posedge clk)
+      !rst_n || !route_cmd.done || route_cmd.status != ST_BAD_ROW || !wrote);
 
   // Reach the publishing write of a skip row split and of each kind of merge
   c_split_published :

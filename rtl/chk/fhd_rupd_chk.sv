@@ -30,7 +30,9 @@ module fhd_rupd_chk
     input logic                                            alloc_ack,
     input logic                                            alloc_granted,
     input logic                                            alloc_from_reserve,
-    input skip_mode_e                                      skip_mode
+    input skip_mode_e                                      skip_mode,
+    input logic                                            walk_req,
+    input logic       [      BANK_W-1:0]                   walk_bank
 );
 
   localparam int unsigned GAP_W = 8;
@@ -88,7 +90,17 @@ module fhd_rupd_chk
 
   a_status_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> status inside {ST_OK, ST_EXISTS, ST_NOT_FOUND, ST_NO_SPACE});
+      done |-> status inside {ST_OK, ST_EXISTS, ST_NOT_FOUND, ST_NO_SPACE, ST_BAD_ROW});
+
+  // A walk reads the root table and node levels 0 to 10 only, whatever the rows hold
+  a_walk_in_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req |-> walk_bank < BANK_W'(LEVELS) || walk_bank == BANK_W'(BANK_ROOT));
+
+  // A command that meets a row it must not follow takes no block
+  a_bad_row_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && status == ST_BAD_ROW |-> taken_mask == '0);
 
   a_no_space_on_insert :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -217,5 +229,7 @@ bind fhd_rupd fhd_rupd_chk u_rupd_chk (
     .alloc_ack(alloc.ack),
     .alloc_granted(alloc.granted),
     .alloc_from_reserve(alloc.from_reserve),
-    .skip_mode(skip_mode)
+    .skip_mode(skip_mode),
+    .walk_req(walk_req),
+    .walk_bank(walk_bank)
 );

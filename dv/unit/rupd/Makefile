@@ -15,6 +15,7 @@ COMMON := \
 	$(REPO)/rtl/fhd_rupd_pkg.sv \
 	$(REPO)/rtl/fhd_stat_if.sv \
 	$(REPO)/rtl/fhd_alloc_if.sv \
+	$(REPO)/rtl/fhd_rupd_access_if.sv \
 	$(REPO)/rtl/fhd_alloc_defer.sv \
 	$(REPO)/rtl/fhd_alloc.sv \
 	$(REPO)/rtl/chk/fhd_alloc_chk.sv
