@@ -40,9 +40,8 @@ module fhd_ram_sp
   end
 
   // Flop array, and the simulation model of every size
-  logic [WIDTH-1:0] mem[ROWS];
-
   if (!MACROS) begin : g_flops
+    logic [     WIDTH-1:0] mem     [ROWS];
     logic                  en_q;
     logic                  we_q;
     logic [ROW_ADDR_W-1:0] addr_q;
@@ -76,7 +75,47 @@ module fhd_ram_sp
         native_rdata <= mem[addr_q];
       end
     end
+
+`ifndef SYNTHESIS
+    // Fill with seeded random words, because no table may rely on a cleared RAM
+    initial begin
+      int unsigned state;
+      int unsigned run_seed;
+      // The fill word is rounded up to whole 32-bit draws and its top bits are dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [((WIDTH+31)/32)*32-1:0] word;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      run_seed = 0;
+      void'($value$plusargs("ram_seed=%d", run_seed));
+      state = (SEED * 32'h9e37_79b9) ^ (run_seed * 32'h85eb_ca6b) ^ 32'h2545_f491;
+      if (state == 0) begin
+        state = 1;
+      end
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+          state ^= state << 13;
+          state ^= state >> 17;
+          state ^= state << 5;
+          word[bit_index+:32] = state;
+        end
+        mem[row] = word[WIDTH-1:0];
+      end
+    end
+`endif
   end
+
+`ifndef SYNTHESIS
+  // Testbench access to the simulation model, never used by the design
+  function automatic logic [WIDTH-1:0] backdoor_read(input logic [ROW_ADDR_W-1:0] row);
+    return g_flops.mem[row];
+  endfunction
+
+  function automatic void backdoor_write(input logic [ROW_ADDR_W-1:0] row,
+                                         input logic [WIDTH-1:0] word);
+    g_flops.mem[row] = word;
+  endfunction
+`endif
 
 `ifdef SYNTHESIS
   // Tile groups
@@ -223,32 +262,6 @@ module fhd_ram_sp
       end
     end else begin : g_cross_wire
       assign native_rdata = group_rdata[group_select_3];
-    end
-  end
-`else
-  // Fill with seeded random words, because no table may rely on a cleared RAM
-  initial begin
-    int unsigned state;
-    int unsigned run_seed;
-    // The fill word is rounded up to whole 32-bit draws and its top bits are dropped
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [((WIDTH+31)/32)*32-1:0] word;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    run_seed = 0;
-    void'($value$plusargs("ram_seed=%d", run_seed));
-    state = (SEED * 32'h9e37_79b9) ^ (run_seed * 32'h85eb_ca6b) ^ 32'h2545_f491;
-    if (state == 0) begin
-      state = 1;
-    end
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-        state ^= state << 13;
-        state ^= state >> 17;
-        state ^= state << 5;
-        word[bit_index+:32] = state;
-      end
-      mem[row] = word[WIDTH-1:0];
     end
   end
 `endif

@@ -338,21 +338,25 @@ module fhd_rupd_bench
   endfunction
 
   // Table memories, read straight from the RAM models
+  function automatic root_t read_root(input int unsigned index);
+    return root_t'(u_root.u_ram.backdoor_read(ROOT_INDEX_W'(index)));
+  endfunction
+
   function automatic node7_t read_row(input int unsigned level, input int unsigned addr);
     node7_t row;
     row = '0;
     case (level)
-      0: row[NODE_W-1:0] = g_level[0].u_bank.u_ram.mem[addr];
-      1: row[NODE_W-1:0] = g_level[1].u_bank.u_ram.mem[addr];
-      2: row[NODE_W-1:0] = g_level[2].u_bank.u_ram.mem[addr];
-      3: row[NODE_W-1:0] = g_level[3].u_bank.u_ram.mem[addr];
-      4: row[NODE_W-1:0] = g_level[4].u_bank.u_ram.mem[addr];
-      5: row[NODE_W-1:0] = g_level[5].u_bank.u_ram.mem[addr];
-      6: row[NODE_W-1:0] = g_level[6].u_bank.u_ram.mem[addr];
-      7: row = g_level[7].u_bank.u_ram.mem[addr];
-      8: row[NODE_W-1:0] = g_level[8].u_bank.u_ram.mem[addr];
-      9: row[NODE_W-1:0] = g_level[9].u_bank.u_ram.mem[addr];
-      default: row[NODE_W-1:0] = g_level[10].u_bank.u_ram.mem[addr];
+      0: row[NODE_W-1:0] = g_level[0].u_bank.u_ram.backdoor_read(addr);
+      1: row[NODE_W-1:0] = g_level[1].u_bank.u_ram.backdoor_read(addr);
+      2: row[NODE_W-1:0] = g_level[2].u_bank.u_ram.backdoor_read(addr);
+      3: row[NODE_W-1:0] = g_level[3].u_bank.u_ram.backdoor_read(addr);
+      4: row[NODE_W-1:0] = g_level[4].u_bank.u_ram.backdoor_read(addr);
+      5: row[NODE_W-1:0] = g_level[5].u_bank.u_ram.backdoor_read(addr);
+      6: row[NODE_W-1:0] = g_level[6].u_bank.u_ram.backdoor_read(addr);
+      7: row = g_level[7].u_bank.u_ram.backdoor_read(addr);
+      8: row[NODE_W-1:0] = g_level[8].u_bank.u_ram.backdoor_read(addr);
+      9: row[NODE_W-1:0] = g_level[9].u_bank.u_ram.backdoor_read(addr);
+      default: row[NODE_W-1:0] = g_level[10].u_bank.u_ram.backdoor_read(addr);
     endcase
     // Level-0 rows are roots and never skip rows
     if (level == 0) begin
@@ -400,7 +404,7 @@ module fhd_rupd_bench
     int unsigned chunk;
     int level;
     found = '0;
-    root  = u_root.u_ram.mem[{FAMILY_V6, vrf}];
+    root  = read_root({FAMILY_V6, vrf});
     if (!root.valid) begin
       return 1'b0;
     end
@@ -454,7 +458,7 @@ module fhd_rupd_bench
     node_t node;
     int unsigned chunk;
     int level;
-    root = u_root.u_ram.mem[{family, vrf}];
+    root = read_root({family, vrf});
     next_hop = '0;
     if (!root.valid) begin
       return 1'b0;
@@ -503,7 +507,7 @@ module fhd_rupd_bench
       level++;
     end
     if (found) begin
-      next_hop = u_result.u_ram.mem[best];
+      next_hop = u_result.u_ram.backdoor_read(best);
     end
     return found;
   endfunction
@@ -743,7 +747,7 @@ module fhd_rupd_bench
     end
     for (int unsigned index = 0; index < ROOT_ROWS; index++) begin
       root_t root;
-      root = u_root.u_ram.mem[index];
+      root = read_root(index);
       if (root.valid) begin
         live[0] += 1;
         pending_level.push_back(0);
@@ -884,7 +888,7 @@ module fhd_rupd_bench
     end
     for (int unsigned index = 0; index < ROOT_ROWS; index++) begin
       root_t root;
-      root = u_root.u_ram.mem[index];
+      root = read_root(index);
       if (root.valid) begin
         pending_level.push_back(0);
         pending_addr.push_back(root.ptr);
@@ -1111,7 +1115,7 @@ module fhd_rupd_bench
     check_all(8);
     check(slash48_count(10'd41, addr) == 1, "/48 kept after its level-8 child went");
     delete_route(make_route(10'd41, FAMILY_V6, 48, addr));
-    check(!u_root.u_ram.mem[{FAMILY_V6, 10'd41}][ROOT_W-1], "VRF 41 root cleared");
+    check(!read_root({FAMILY_V6, 10'd41}).valid, "VRF 41 root cleared");
     report_progress("slash48 with children");
 
     $display("slash48: a level-7 node removed only when all three bitmaps clear");
@@ -1145,7 +1149,7 @@ module fhd_rupd_bench
     check(slash48_count(10'd43, addr) == 64, "64 /48 routes in one level-7 node");
     report_progress("slash48 full node");
     delete_all(10'd43, FAMILY_V6, 16);
-    check(!u_root.u_ram.mem[{FAMILY_V6, 10'd43}][ROOT_W-1], "VRF 43 root cleared");
+    check(!read_root({FAMILY_V6, 10'd43}).valid, "VRF 43 root cleared");
     report_progress("slash48 emptied");
   endtask
 
@@ -1194,7 +1198,7 @@ module fhd_rupd_bench
     $display("skip: the longest skip row, a lone /66 from level 1 to level 10");
     insert_checked(make_route(10'd100, FAMILY_V6, 66, base), "lone /66");
     settle("lone /66");
-    check(read_row(1, read_row(0, u_root.u_ram.mem[{FAMILY_V6, 10'd100}][ROOT_PTR_W-1:0])
+    check(read_row(1, read_row(0, read_root({FAMILY_V6, 10'd100}).ptr)
           .node.child_base).skip, "lone /66 passes levels 1 to 9 in one skip row");
     report_progress("skip longest");
 
@@ -1246,7 +1250,7 @@ module fhd_rupd_bench
       foreach (added[index]) begin
         delete_checked(added[index], $sformatf("nested delete %0d", index));
       end
-      check(!u_root.u_ram.mem[{FAMILY_V6, 10'd101}][ROOT_W-1], "VRF 101 root cleared");
+      check(!read_root({FAMILY_V6, 10'd101}).valid, "VRF 101 root cleared");
       settle("nested splits");
     end
     report_progress("skip nested");
@@ -1280,7 +1284,7 @@ module fhd_rupd_bench
     delete_checked(make_route(10'd103, FAMILY_V6, 24, base), "copy the regular survivor");
     settle("regular survivor copied into a one-row block");
     delete_all(10'd103, FAMILY_V6, 1);
-    check(!u_root.u_ram.mem[{FAMILY_V6, 10'd103}][ROOT_W-1], "VRF 103 root cleared");
+    check(!read_root({FAMILY_V6, 10'd103}).valid, "VRF 103 root cleared");
     report_progress("skip level-3 merges");
 
     $display("skip: a skip row at level 7 beside a /48");
@@ -1544,10 +1548,10 @@ module fhd_rupd_bench
     insert(make_route(10'd12, FAMILY_V6, 48, addr), 1'b0);
     delete_route(make_route(10'd12, FAMILY_V6, 48, addr));
     check_lookup(10'd12, FAMILY_V6, addr);
-    check(!u_root.u_ram.mem[{FAMILY_V6, 10'd12}][ROOT_W-1], "VRF 12 root cleared");
+    check(!read_root({FAMILY_V6, 10'd12}).valid, "VRF 12 root cleared");
     insert(make_route(10'd12, FAMILY_V6, 66, addr), 1'b0);
     delete_route(make_route(10'd11, FAMILY_V4, 16, {96'b0, 32'h0a14_0000}));
-    check(!u_root.u_ram.mem[{FAMILY_V4, 10'd11}][ROOT_W-1], "VRF 11 root cleared");
+    check(!read_root({FAMILY_V4, 10'd11}).valid, "VRF 11 root cleared");
     check_all(4);
     report_progress("delete VRF");
 
