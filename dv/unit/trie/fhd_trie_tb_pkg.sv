@@ -40,7 +40,12 @@ package fhd_trie_tb_pkg;
   localparam int unsigned ROOT_SKIP_SLASH48 = ROOT_SKIP_FIRST + SKIP_CASES;
   localparam int unsigned ROOT_V4_FIRST = ROOT_SKIP_SLASH48 + 1;
   localparam int unsigned V4_ROOTS = 6;
-  localparam int unsigned MAX_ROOTS = ROOT_V4_FIRST + V4_ROOTS;
+
+  // Roots with a prefix at every level of one path, whose row at one level is typed as a skip row
+  // that no command writes: of zero levels, or of a chain that runs past level 10
+  localparam int unsigned ROOT_BAD_FIRST = ROOT_V4_FIRST + V4_ROOTS;
+  localparam int unsigned BAD_ROOTS = 2 * LEVELS;
+  localparam int unsigned MAX_ROOTS = ROOT_BAD_FIRST + BAD_ROOTS;
   localparam int unsigned V4_KEY_SHIFT = TRIE_KEY_W - V4_KEY_OFFSET - V4_ADDR_W;
 
   typedef struct {
@@ -83,6 +88,15 @@ package fhd_trie_tb_pkg;
       end
     end
     $fatal(1, "no skip case %0d", index);
+  endfunction
+
+  // Level and level count of the corrupted row of a root
+  function automatic int unsigned bad_level(int unsigned root);
+    return (root - ROOT_BAD_FIRST) / 2;
+  endfunction
+
+  function automatic int unsigned bad_count(int unsigned root);
+    return ((root - ROOT_BAD_FIRST) % 2 == 1) ? LEVELS - bad_level(root) : 0;
   endfunction
 
   // Place an IPv4 address in the trie key
@@ -336,6 +350,7 @@ package fhd_trie_tb_pkg;
           int unsigned children = 0;
           int unsigned max_rows;
           int unsigned result_rows = 0;
+          bit corrupted;
 
           // Write a skip row and give its target a one-row block
           if (node.is_skip) begin
@@ -423,14 +438,24 @@ package fhd_trie_tb_pkg;
 
           word.int_bitmap = node.int_bitmap;
           word.ext_bitmap = node.ext_bitmap;
+
+          // Corrupt the row by its type bit and level count, keeping the other node fields
+          corrupted = (node.root >= ROOT_BAD_FIRST) && (level == bad_level(node.root));
+          if (corrupted) begin
+            skip_t bad;
+            bad = skip_t'(word);
+            bad.levels = SKIP_LEVELS_W'(bad_count(node.root));
+            word = node_t'(bad);
+          end
           if (level == SLASH48_LEVEL) begin
             node7_t row;
             row.slash48_bitmap = node.slash48_bitmap;
+            row.skip = corrupted;
             row.node = word;
             node_writes[level].push_back('{level: level, addr: node.addr, word: row});
           end else begin
             node_writes[level].push_back('{level: level, addr: node.addr,
-                                         word: NODE_PORT_W'(word)});
+                                         word: NODE_PORT_W'({corrupted, word})});
           end
           node_count++;
         end
@@ -473,6 +498,8 @@ package fhd_trie_tb_pkg;
     int unsigned skip_level7_walks;
     int unsigned skip_v4_walks;
     int unsigned slash48_over_skip_hits;
+    trie_key_t bad_base[REGIONS][MAX_ROOTS];
+    int unsigned bad_walks[MAX_ROOTS];
 
     function new(tb_vif_t tb, node_vif_t node_vif[LEVELS], bit [63:0] seed);
       this.tb = tb;
@@ -492,6 +519,7 @@ package fhd_trie_tb_pkg;
       skip_level7_walks = 0;
       skip_v4_walks = 0;
       slash48_over_skip_hits = 0;
+      bad_walks = '{default: 0};
       void'($value$plusargs("rounds=%d", rounds));
       void'($value$plusargs("walks=%d", walks));
       void'($value$plusargs("error_limit=%d", error_limit));
@@ -596,6 +624,24 @@ package fhd_trie_tb_pkg;
       make_slash48_prefixes(region);
       make_skip_prefixes(region);
       make_v4_prefixes(region);
+      make_bad_prefixes(region);
+    endfunction
+
+    // A prefix in every level's node on one path, so that no row on it is a skip row
+    function void make_bad_prefixes(int unsigned region);
+      for (int unsigned root = ROOT_BAD_FIRST; root < MAX_ROOTS; root++) begin
+        trie_key_t base = rng.key();
+        bad_base[region][root] = base;
+        root_used[region][root] = 1'b1;
+        for (int unsigned level = 0; level < LEVELS; level++) begin
+          int unsigned length = STRIDE * level + rng.below(STRIDE);
+          if (length == SLASH48_LENGTH) begin
+            length++;
+          end
+          add_prefix(region, root, length, base);
+        end
+        add_prefix(region, root, TRIE_KEY_W, base);
+      end
     endfunction
 
     // One chain per skip case, with a prefix in the node above it and one in its target
@@ -804,14 +850,27 @@ package fhd_trie_tb_pkg;
     function void model_lookup(int unsigned region, int unsigned root, bit root_valid,
                                trie_key_t key, output bit hit, output int unsigned length,
                                output next_hop_t next_hop);
+      int unsigned hidden_level;
       hit = 1'b0;
       length = 0;
       next_hop = '0;
       if (!root_valid) begin
         return;
       end
+
+      // A key that reaches the corrupted row sees only the prefixes of the levels above it
+      hidden_level = LEVELS;
+      if (root >= ROOT_BAD_FIRST) begin
+        trie_key_t above = length_mask(STRIDE * bad_level(root));
+        if ((key & above) == (bad_base[region][root] & above)) begin
+          hidden_level = bad_level(root);
+        end
+      end
       foreach (prefixes[region][root][i]) begin
         prefix_t prefix = prefixes[region][root][i];
+        if (prefix_level(prefix.length) >= hidden_level) begin
+          continue;
+        end
         if ((key & length_mask(
                 prefix.length
             )) == prefix.value && (!hit || prefix.length > length)) begin
@@ -835,6 +894,10 @@ package fhd_trie_tb_pkg;
       forever begin
         int unsigned level = node.level;
         reads[level] = 1'b1;
+        if (root >= ROOT_BAD_FIRST && level == bad_level(root)) begin
+          bad_walks[root]++;
+          break;
+        end
         if (node.is_skip) begin
           int unsigned differs = node.skip_levels;
           for (int unsigned group = 0; group < node.skip_levels; group++) begin
@@ -966,6 +1029,12 @@ package fhd_trie_tb_pkg;
           keep = STRIDE * (chain.level + rng.below(chain.levels + 1));
         end
         return (skip_base[region][root] & length_mask(keep)) | (key & ~length_mask(keep));
+      end
+
+      // Follow a corrupted root's path to some depth, then leave it
+      if (root >= ROOT_BAD_FIRST && choice < 50) begin
+        trie_key_t keep = length_mask(rng.below(TRIE_KEY_W + 1));
+        return (bad_base[region][root] & keep) | (key & ~keep);
       end
 
       if (size > 0 && choice < 80) begin
@@ -1158,6 +1227,21 @@ package fhd_trie_tb_pkg;
       end
       if (skip_level7_walks == 0 || skip_v4_walks == 0) begin
         fail("no walk met a level-7 skip row or an IPv4 chain");
+      end
+
+      // Every corrupted row must have ended some walks
+      missing = 0;
+      for (int unsigned root = ROOT_BAD_FIRST; root < MAX_ROOTS; root++) begin
+        if (bad_walks[root] == 0) begin
+          missing++;
+          $display("no walk met the level-%0d row of %0d levels", bad_level(root), bad_count(root));
+        end
+      end
+      if (missing > 0) begin
+        fail($sformatf("%0d corrupted rows were never walked", missing));
+      end else begin
+        $display("walks ended at a corrupted row of zero levels and of a chain past level 10, at every level");
+        passed++;
       end
     endfunction
 
