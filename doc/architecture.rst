@@ -112,6 +112,8 @@ A walk that reads a skip row compares the key's six bits at each level k to k + 
 
 An IPv4 walk uses levels 0 to 6, so its chains end by level 6. The lookup handles every m at every level k with k + m at most 10, whatever the family.
 
+No command writes any other skip row where a walk can reach it, but a corrupted memory word can hold one, and the free-block tag of the node pools is a skip row of zero levels. Each level therefore checks the row's level count against its own level (``skip_levels_ok`` of ``fhd_pkg``: m at least 1 and k + m at most 10) beside the key compare, and a row that fails counts as a mismatch, so the walk ends there with the best match from the levels above. Levels 0 and 10 treat any row with the type bit set in the same way. A pass count therefore never reaches past level 10, and the check is a 4-bit compare against a constant in the data cycle.
+
 Result pointer
 ~~~~~~~~~~~~~~
 
@@ -258,6 +260,8 @@ Skip rows and canonical form
 The engine keeps the trie in canonical form after every command. A regular node other than a level-0 root holds at least one internal prefix, /48 bit or /66 bit, or at least two children. Every maximal chain of nodes that hold no prefix and one child is stored as exactly one skip row at the chain's first level, which points at the one regular node below the chain, kept in a one-row block. The rows per level therefore depend only on the route set, whatever order the routes arrived in, and you can predict the free words of every node pool from the routes alone.
 
 The walk passes a skip row as a lookup does. It compares the key's bits for the levels of the chain with the stored bits and goes on at the target on a match. It stops at the skip row when the key leaves the chain at some level j, or when the prefix of the command ends at a level j inside the chain. A delete or replace that stops there completes with NOT_FOUND, because a chain holds no prefix. An insert splits the skip row.
+
+The walk never follows a skip row that fails ``skip_levels_ok`` for its level, including any typed row at level 0 or 10, so no bank index it forms goes past level 10. The command then completes with BAD_ROW before it checks or takes a block. ``fhd_rupd_skip`` applies the same check to the row it reads for a split (the chain's target) or a merge (the emptied node's child), and a failing row ends the command with BAD_ROW before anything is taken or written. A child array that is copied is copied word for word, so a corrupted row elsewhere in that array moves with it.
 
 .. list-table::
    :header-rows: 1

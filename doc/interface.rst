@@ -253,6 +253,8 @@ A route is identified by its VRF, family, prefix length and the address bits ins
 - ROUTE_REPLACE changes the next hop of a present route, and completes with NOT_FOUND if it is absent.
 - ROUTE_DELETE removes a present route, and completes with NOT_FOUND if it is absent. A delete never fails for lack of space.
 
+Any route command completes with BAD_ROW, and changes nothing, when its walk meets a node row that no command writes (see Rows outside the format). BAD_ROW takes precedence over EXISTS, NOT_FOUND and NO_SPACE.
+
 Host route commands
 ~~~~~~~~~~~~~~~~~~~
 
@@ -464,6 +466,9 @@ Completions
    * - 8
      - TUPLE_BUSY
      - See the tuple-mask rules
+   * - 9
+     - BAD_ROW
+     - A route command met a node row that no command writes, so the trie memory has been corrupted
 
 BAD_OPCODE takes precedence over BAD_LENGTH. A packet of any length with an unknown opcode is consumed to its last beat. A command that completes with any status other than OK changes no table.
 
@@ -703,9 +708,43 @@ The trie key is 66 bits. An IPv6 address supplies its bits [127:62]. An IPv4 add
      - 19
      - First result word. Results are contiguous in internal-bit order, followed at level 7 by the /48 results and at level 10 by the /66 results, each in bit order.
 
-A node row is 162 bits, {internal bitmap, external bitmap, child base, result base}, except at level 7, where the /48 bitmap sits above those fields in a 226-bit row. A /48 prefix is always held in the /48 bitmap of its level-7 node and never as the relative-length-0 prefix of a level-8 node. At level 7 a matching /48 outranks the internal prefixes, and the walk still goes on to level 8 when the child's external bit is set. A level-7 node is removed only when all three of its bitmaps are empty.
+A node row is 163 bits, {type, internal bitmap, external bitmap, child base, result base}, except at level 7, where the /48 bitmap sits above those fields in a 227-bit row. The type bit is 0 in a regular node. A /48 prefix is always held in the /48 bitmap of its level-7 node and never as the relative-length-0 prefix of a level-8 node. At level 7 a matching /48 outranks the internal prefixes, and the walk still goes on to level 8 when the child's external bit is set. A level-7 node is removed only when all three of its bitmaps are empty.
+
+A chain of m nodes at levels k to k + m - 1 that hold no prefix, no /48 bit and one child each is stored as one skip row at level k, in the place of its first node. A skip row has the type bit set and overlays the node fields as shown below. Skip rows are written at levels 1 to 9 only, m is at least 1 and k + m is at most 10, and the row that a skip row points to is a regular node. A walk that reads a skip row compares the key's child indices at levels k to k + m - 1 with the stored ones, goes on at the target on a match and ends at level k on a mismatch. A skip row holds no results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - Type
+     - [162]
+     - 1
+   * - Reserved
+     - [161:74]
+     - Zero when written, ignored when read
+   * - Levels
+     - [73:70]
+     - m, the number of chain levels
+   * - Key
+     - [69:16]
+     - The child index at level k + g in bits [69 - 6g : 64 - 6g], for g = 0 to m - 1. The bits below the m used groups are zero.
+   * - Target
+     - [15:0]
+     - Address of the regular node at level k + m
 
 A result word is the 20-bit next hop. A VRF root table entry, at index {family, VRF}, is a valid bit and an 11-bit pointer to the level-0 node.
+
+Rows outside the format
+~~~~~~~~~~~~~~~~~~~~~~~
+
+No command leaves a skip row at level 0 or 10, or one whose level count m is 0 or runs past level 10 (k + m over 10), where a walk can reach it. Free node blocks carry a skip row of zero levels as their tag, but no walk reaches a free block. The memories have no error protection, so a reachable row of this kind can only come from a corrupted memory word. The block never follows one:
+
+- A lookup that reads it ends at that level, as on a skip row mismatch. The result is the longest match held in the levels above it, which can be a miss, so the routes under that row are out of reach.
+- A route command whose walk reads it, or whose skip row merge or split has to read it, completes with BAD_ROW. It writes no memory word and takes no memory, and every POOL_FREE reads as before.
+
+The row stays until the table is rebuilt. When you see BAD_ROW, log the command, reset the block and load the tables again, because other rows of the same memory may be corrupted in ways the block cannot detect.
 
 Host table
 ~~~~~~~~~~

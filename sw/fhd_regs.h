@@ -79,6 +79,7 @@
 #define FHD_ST_BAD_LENGTH        6u
 #define FHD_ST_BAD_TUPLE         7u
 #define FHD_ST_TUPLE_BUSY        8u
+#define FHD_ST_BAD_ROW           9u
 
 /* Field placement helper: value v at bits [lsb + width - 1 : lsb] */
 #define FHD_FIELD(v, lsb, width) ((((uint64_t)(v)) & ((1ull << (width)) - 1ull)) << (lsb))

@@ -215,8 +215,8 @@ class fhd_test_regs_header extends fhd_cuckoo_base;
             spec_opcodes[i],
             spec_beats[i]
             ));
-    check(fhd_dpi_status_count() == 9, "header status count");
-    for (int i = 0; i < 9; i++)
+    check(fhd_dpi_status_count() == 10, "header status count");
+    for (int i = 0; i < 10; i++)
       check(fhd_dpi_status(i) == i, $sformatf("header status %0d is %0d", i, fhd_dpi_status(i)));
     check(fhd_dpi_field_count() == 28, "header field count");
     for (int i = 0; i < 28; i++) begin

@@ -33,7 +33,7 @@ static const uint32_t opcode_beats[] = {
 
 static const uint32_t statuses[] = {
     FHD_ST_OK,         FHD_ST_EXISTS,      FHD_ST_NOT_FOUND,  FHD_ST_NO_SPACE,  FHD_ST_TABLE_FULL,
-    FHD_ST_BAD_OPCODE, FHD_ST_BAD_LENGTH,  FHD_ST_BAD_TUPLE,  FHD_ST_TUPLE_BUSY};
+    FHD_ST_BAD_OPCODE, FHD_ST_BAD_LENGTH,  FHD_ST_BAD_TUPLE,  FHD_ST_TUPLE_BUSY, FHD_ST_BAD_ROW};
 
 /* Every field macro applied to all ones, so its mask shows the bit positions */
 static const uint64_t field_masks[] = {
