@@ -27,13 +27,13 @@ coverage_off -file "*rtl/fhd_alloc.sv" -lines 397  // starts: default: state <= 
 coverage_off -file "*rtl/fhd_aupd_seq.sv" -lines 334-336  // starts: default: begin
 coverage_off -file "*rtl/fhd_ctl_disp.sv" -lines 77  // starts: default: state <= DISP_IDLE;
 coverage_off -file "*rtl/fhd_ctl_regs.sv" -lines 137  // starts: default: state <= AXIL_IDLE;
-coverage_off -file "*rtl/fhd_rupd.sv" -lines 813  // starts: default: state <= S_IDLE;
-coverage_off -file "*rtl/fhd_rupd_copy.sv" -lines 109  // starts: default: state <= C_IDLE;
-coverage_off -file "*rtl/fhd_rupd_walk.sv" -lines 333  // starts: default: state <= W_IDLE;
+coverage_off -file "*rtl/fhd_rupd.sv" -lines 810  // starts: default: state <= S_IDLE;
+coverage_off -file "*rtl/fhd_rupd_copy.sv" -lines 105  // starts: default: state <= C_IDLE;
+coverage_off -file "*rtl/fhd_rupd_walk.sv" -lines 345  // starts: default: state <= W_IDLE;
 
 // Trie key stages between the probe and level 0, an empty loop at the current offsets
 // (OFS_PROBE + 2 is past OFS_LEVEL0)
 coverage_off -file "*rtl/fhd_key.sv" -lines 176-180  // starts: for (int unsigned stage = OFS_PROBE + 2;
 
 // Zero-seed fix-up of the RAM simulation model's random fill, reached for one seed in 2^32
-coverage_off -file "*rtl/fhd_ram_sp.sv" -lines 241-243  // starts: if (state == 0) begin
+coverage_off -file "*rtl/fhd_ram_sp.sv" -lines 92-94  // starts: if (state == 0) begin
