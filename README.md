@@ -100,13 +100,13 @@ The formal jobs are these. Times are wall clock of single runs on a loaded machi
 | --- | --- | --- | --- | --- |
 | fhd_bank_grant | every bank update request granted within six cycles, no lookup in the update cycle | abc pdr | unbounded | 7 s |
 | fhd_ctl_order | every received command completes exactly once, in order, within a bound, and publishing writes are at least 48 cycles apart given engines that publish only while the fence is open, with the reset sweep shortened to 16 rows by a parameter that only the harness sets | abc pdr | unbounded | 276 s |
-| fhd_rupd_fence | the route engine publishes only while the fence is open and only in the cycle its bank write is granted, with node memories that return only skip rows the engine can write | smtbmc yices | 28 | 206 s |
+| fhd_rupd_fence | the route engine publishes only while the fence is open and only in the cycle its bank write is granted, its walk reads only the root table and node levels 0 to 10, and a command that completes BAD_ROW writes nothing, with node memories that return any word | smtbmc yices | 28 | 145 s |
 | fhd_alloc_own, fhd_alloc_own_node | no word handed out twice while held or deferred, and free plus allocated plus deferred plus reserve words equal the pool size (result pool and level-4 pool, release delay and queue depth shortened to 4) | abc bmc3 | 12 | 190 s, 157 s |
 | fhd_alloc_release | no release before 64 cycles after the publishing write, and a drawn reserve class refilled exactly then | abc bmc3 | 68 | 189 s |
 | fhd_alloc_defer_room | no deferral finds the deferred-free queue or the refills full, given that publishing waits for room | abc pdr | unbounded | 13 s |
 | fhd_alloc_own_long (`make formal-long`) | as fhd_alloc_own | smtbmc yices | 14 | 555 s |
 | fhd_rupd_reach_long (`make formal-long`) | covers: the publishing write of a skip row split and of a merge into a regular node | smtbmc yices | cover, 44 | both reached at step 43, 371 s |
-| fhd_rupd_fence_long (`make formal-long`) | as fhd_rupd_fence, deep enough for a split or a merge, with node memories that return only skip rows the engine can write | smtbmc yices | 44 | 3,292 s |
+| fhd_rupd_fence_long (`make formal-long`) | as fhd_rupd_fence, deep enough for a split or a merge | smtbmc yices | 44 | 3,927 s |
 | fhd_aupd_findable_long (`make formal-long`) | a chosen IPv4 rule of tuple 0 is in one of its buckets or in the stash in every cycle until a delete of it is accepted, from a loaded table that the solver chooses under the assumptions listed in its .sby file, at the `FHD_FORMAL` sizes | smtbmc bitwuzla | 19 | 1,370 s |
 | fhd_aupd_reach_long (`make formal-long`) | covers: a stash refill of the followed rule | smtbmc bitwuzla | cover, 19 | no result within one hour on a shared machine, so the job does not pass (before the harness gained its scenarios, a run reached the refill at step 18) |
 | fhd_aupd_spill_reach_long (`make formal-long`) | covers: the followed rule spilled into the stash by its own insert, from a start table of full buckets | smtbmc boolector | cover, 27 | reached at step 26, 316 s |
@@ -130,7 +130,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 4, two groups over 14 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 169 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists, and the design guide gives only tile-outline estimates.
 - Full-size synthesis (`make synth`) took 2 h 1 min of wall time on a machine shared with other work, over an hour.
 - Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, and only seed 1 of smoke and random has run on it, so X propagation is checked only by the Icarus reset run. `make gate` builds its 22 block libraries one after another, about 32 minutes on a shared 8-core machine. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL and were not repeated.
-- Formal, route fence: `fhd_rupd_fence_long` runs the fence property to depth 44, where a split and a merge into a regular node publish (`fhd_rupd_reach_long`). It passes with node memories that return only skip rows the engine can write (levels 1 to 9, the target at level 10 or above), an assumption that `fhd_rupd_fence` in CI shares. Without it the job failed at step 42 on a skip row whose level count ran past level 10. A merge through a surviving ancestor was not reached within 44 steps. The walk itself does not bound a skip row's level count, so a corrupted node word could drive a bank index out of range.
+- Formal, route fence: `fhd_rupd_fence_long` runs the fence property to depth 44, where a split and a merge into a regular node publish (`fhd_rupd_reach_long`), with no assumption on what the node memories return. A merge through a surviving ancestor was not reached within 44 steps.
 - Formal, ACL findability: through a spill, findability is proved to depth 27 (`fhd_aupd_spill_findable_long`), but only from that job's narrowed start table and first command. Through a cuckoo move it is shown only as a cover (`fhd_aupd_move_reach_long`, reached by step 39): the proof to depth 40 did not complete, because bitwuzla passed 4 GB at step 24 and yices stalled at step 2. The general job `fhd_aupd_findable_long` stays at depth 19 (it passes on this harness in 1,370 s), and its cover job `fhd_aupd_reach_long` gave no result within an hour on this harness. All run outside CI under `make formal-long`, and copy before clear is otherwise checked by the assertions of `fhd_aupd_chk` and `fhd_aupd_formal_chk` in simulation. The harness cuts the free map's reset by a netlist edit, so a restructured `fhd_aupd_free_map` breaks the jobs loudly.
 - Formal: the allocator ownership proofs stay bounded (depth 12 in `make formal`, 14 in `make formal-long`), follow one pool and model six link words. abc pdr gave no result in 12 minutes and no inductive invariant was found.
 - `fhd_aupd_formal_chk` follows IPv4 rules only, one at a time, because an IPv6 rule spans two tuples.
