@@ -5,7 +5,8 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 RTL_FILES := $(shell cat rtl/fhd.f)
 CHK_FILES := $(wildcard rtl/chk/*.sv)
-TB_FILES := dv/tb/fhd_tb_pkg.sv dv/tb/fhd_tb.sv +define+FHD_REGS_DPI dv/tests/fhd_regs_dpi.c
+TB_FILES := dv/tb/fhd_tb_pkg.sv dv/tb/fhd_tb.sv dv/tb/fhd_tb_memory_backdoor.sv \
+            +define+FHD_REGS_DPI dv/tests/fhd_regs_dpi.c
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh) dv/tests/fhd_regs_dpi.c sw/fhd_regs.h
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -72,3 +72,17 @@ interface fhd_tb_axil_if (
   logic [31:0] rdata;
   logic [ 1:0] rresp;
 endinterface
+
+// Test-only access to the node, result and root table simulation models, served by fhd_tb
+interface fhd_tb_backdoor_if (
+    input logic clk
+);
+  int unsigned         request;
+  int unsigned         served;
+  int unsigned         op;
+  int unsigned         bank;
+  int unsigned         row;
+  logic        [226:0] wdata;
+  logic        [226:0] rdata;
+  longint              checksum;
+endinterface

@@ -11,6 +11,7 @@ package fhd_tb_pkg;
   `include "dv/tb/fhd_tb_keygen.svh"
   `include "dv/tb/fhd_tb_agents.svh"
   `include "dv/tb/fhd_tb_env.svh"
+  `include "dv/tb/fhd_tb_backdoor.svh"
   `include "dv/tb/fhd_tb_test.svh"
   `include "dv/tb/fhd_h3_ref.svh"
   `include "dv/tests/fhd_test_smoke.svh"
