@@ -370,6 +370,17 @@ class fhd_model;
   bit changed[$];
   int version;
 
+  // Node rows that a test has overwritten through the testbench's memory backdoor, each with
+  // the trie path that leads to it. Every route stored at that level or deeper under the path is
+  // out of reach: lookups end above it and route commands that walk to it complete BAD_ROW.
+  typedef struct {
+    bit v6;
+    bit [9:0] vrf;
+    int level;
+    bit [65:0] path;
+  } planted_row;
+  planted_row planted[$];
+
   // Occupancy after the latest version
   int routes_v4;
   int routes_v6;
@@ -384,6 +395,7 @@ class fhd_model;
     tuple_state empty_tuple;
     range_state empty_range;
     routes.delete();
+    planted.delete();
     hosts.delete();
     rules.delete();
     changed.delete();
@@ -523,6 +535,8 @@ class fhd_model;
       OpNop: return StatusOk;
       OpRouteInsert, OpRouteReplace, OpRouteDelete: begin
         if (c.prefix_length > (c.v6 ? MaxLenV6 : MaxLenV4)) return StatusBadLength;
+        if (under_planted(c.v6, c.vrf, c.prefix_length, c.addr)) return StatusBadRow;
+        if (c.opcode == OpRouteDelete && merges_planted(c)) return StatusBadRow;
         if (find_route(c.v6, c.vrf, c.prefix_length, c.addr) >= 0)
           return (c.opcode == OpRouteInsert) ? StatusExists : StatusOk;
         return (c.opcode == OpRouteInsert) ? StatusOk : StatusNotFound;
@@ -552,6 +566,53 @@ class fhd_model;
       OpRangeWrite: return StatusOk;
       default: return StatusBadOpcode;
     endcase
+  endfunction
+
+  // A route stored at or below a planted row's level on the path that leads to the row
+  function bit under_planted(bit v6, bit [9:0] vrf, int length, bit [127:0] addr);
+    bit [65:0] trie = trie_key(v6, family_addr(v6, addr));
+    int stored = trie_level(v6, length);
+    foreach (planted[i]) begin
+      bit [65:0] above = (planted[i].level == 0) ? '0 : ~66'h0 << (66 - 6 * planted[i].level);
+      bit same_table = planted[i].v6 == v6 && planted[i].vrf == vrf;
+      if (same_table && stored >= planted[i].level && (trie & above) == (planted[i].path & above))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A delete that leaves its node with no prefix and one child, a planted row just below it, so
+  // that joining the chain would read the row. Roots and level-10 nodes never join a chain.
+  function bit merges_planted(fhd_command c);
+    int key = route_key(c.v6, c.vrf);
+    int level = trie_level(c.v6, c.prefix_length);
+    bit [65:0] trie = trie_key(c.v6, family_addr(c.v6, c.addr));
+    bit [65:0] node = (level == 0) ? '0 : ~66'h0 << (66 - 6 * level);
+    bit [65:0] own = trie & trie_key(c.v6, prefix_mask(c.v6, c.prefix_length));
+    if (level == 0 || level >= 10 || !routes.exists(key)) return 1'b0;
+    if (find_route(c.v6, c.vrf, c.prefix_length, c.addr) < 0) return 1'b0;
+    foreach (planted[p]) begin
+      bit only_planted = 1'b1;
+      if (planted[p].v6 != c.v6 || planted[p].vrf != c.vrf || planted[p].level != level + 1 ||
+          (planted[p].path & node) != (trie & node))
+        continue;
+      foreach (routes[key][i]) begin
+        route_entry r = routes[key][i];
+        bit [65:0] path = trie_key(r.v6, r.prefix);
+        int stored = trie_level(r.v6, r.length);
+        if (r.died != Forever || (path & node) != (trie & node)) continue;
+        if (stored == level && !(r.length == c.prefix_length && path == own)) only_planted = 1'b0;
+        if (stored > level && path[65-6*level-:6] != planted[p].path[65-6*level-:6])
+          only_planted = 1'b0;
+      end
+      if (only_planted) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A route that a planted row puts out of reach of lookups
+  function bit hidden(key_item k, route_entry r);
+    return planted.size() > 0 && under_planted(k.v6, k.vrf, r.length, r.prefix);
   endfunction
 
   // Statuses that are allowed in place of OK
@@ -660,6 +721,7 @@ class fhd_model;
     if (!routes.exists(key)) return;
     foreach (routes[key][i]) begin
       if (!alive(routes[key][i].born, routes[key][i].died, at)) continue;
+      if (hidden(k, routes[key][i])) continue;
       if (routes[key][i].length <= best_length) continue;
       if ((dst & prefix_mask(k.v6, routes[key][i].length)) != routes[key][i].prefix) continue;
       best_length = routes[key][i].length;

@@ -49,7 +49,8 @@ typedef enum int {
   StatusBadOpcode = 5,
   StatusBadLength = 6,
   StatusBadTuple = 7,
-  StatusTupleBusy = 8
+  StatusTupleBusy = 8,
+  StatusBadRow = 9
 } status_e;
 
 localparam int StatusAny = -1;
@@ -176,6 +177,7 @@ function automatic string status_name(int status);
     StatusBadLength: return "BAD_LENGTH";
     StatusBadTuple: return "BAD_TUPLE";
     StatusTupleBusy: return "TUPLE_BUSY";
+    StatusBadRow: return "BAD_ROW";
     StatusAny: return "ANY";
     default: return $sformatf("STATUS_%0d", status);
   endcase

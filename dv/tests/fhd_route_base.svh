@@ -136,6 +136,7 @@ class fhd_route_base extends fhd_test_base;
       string detail;
       scanned++;
       if (c.opcode != OpRouteInsert || !c.well_formed()) continue;
+      if (c.expected_status == StatusBadRow) continue;
       if (c.prefix_length > (c.v6 ? MaxLenV6 : MaxLenV4)) continue;
       if (env.model.changed[scanned]) continue;
       if (env.model.route_present(c.v6, c.vrf, c.prefix_length, c.addr, scanned - 1)) continue;
