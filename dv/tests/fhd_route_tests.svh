@@ -17,9 +17,14 @@
 `include "dv/tests/fhd_alloc_reserve.svh"
 `include "dv/tests/fhd_route_skip.svh"
 `include "dv/tests/fhd_route_skip_full.svh"
+`include "dv/tests/fhd_route_bad_row.svh"
 
 function automatic fhd_test_base fhd_route_tests_create(string name);
   case (name)
+    "route_bad_row": begin
+      fhd_route_bad_row test = new();
+      return test;
+    end
     "route_exhaustive": begin
       fhd_route_exhaustive test = new();
       return test;
