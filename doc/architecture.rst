@@ -289,11 +289,35 @@ A split needs at most one block at level j, one at level j + 1, one at the prefi
 Allocation
 ~~~~~~~~~~
 
-``fhd_alloc`` keeps one pool per node memory and one for the result memory. Each pool has a bump pointer over memory never used and a LIFO free list per size class, linked through the first word of each free block. Classes 1 to 8 are exact and larger classes are at most 25 percent apart. An allocation takes the exact class, then the bump region, then the smallest larger class that has a free block, which is split: the request gets the head and the tail returns to the free lists in class-sized pieces. Every live block therefore has exactly the size of its class, and a block is freed from its array length alone.
+``fhd_alloc`` keeps one pool per node memory and one for the result memory, and each pool is a small allocator of its own (``fhd_alloc_node`` for levels 1 to 10, ``fhd_alloc_list`` for level 0 and the result memory) with its own deferred-free queue and its own path to its memory's update port. Pools work in parallel. Requests are rounded up to size classes: classes 1 to 8 are exact and larger classes are at most 25 percent apart, so a block is freed from its array length alone. Each pool has a bump pointer over memory never used, and its reserve sits above the bump region at the top of the pool.
 
-A route delete needs a fresh block one class smaller, or for a merge a one-row block at the level below the merged node, so every pool except level 0 keeps one reserve block per size class, carved from the top of the pool at reset. Merges never draw on level 0, because roots never merge. A delete takes an ordinary free block first and the reserve only when none fits. When it takes reserve class k, the block it unlinks in the same pool is marked, and on release the first k-class words of that block refill the reserve and the rest return to the free lists. Released blocks otherwise return whole to their class, and a request waits for a block of its exact class that is about to be released rather than take fresh words from the bump region. Without that rule, every insert and delete of the same route would take fresh words and leave smaller pieces behind.
+Node pools
+^^^^^^^^^^
 
-An insert first asks the allocator whether every pool it needs can supply its block, and takes or splits nothing until all can. If a pool cannot while blocks of it wait in the deferred-free queue, the insert waits for their release and asks again. It completes with NO_SPACE only when nothing is waiting, and every pool is then exactly as it was. A split whose prefix ends at the last level of a chain needs no block at the target's level, because the new node points at the target's own block.
+The free blocks of levels 1 to 10 merge. The first and the last word of every free block carry a tag: a skip row with a level count of zero, which no lookup or update walk follows, holding the block's size, and in the first word the links to both neighbours on its free list. Free list k holds the blocks of CLASS_SIZE[k] to CLASS_SIZE[k + 1] - 1 words, and the top list (class 66) every larger block, so every block on list k or above can serve a request of class k. The lists are doubly linked. A list head keeps a stale back link, which is never read while the block is the head, so popping a head costs one read.
+
+A take uses the request's own list, else the bump region, else the smallest non-empty list above, found by a priority encoder over the lists' non-empty flags. A delete may then draw on the reserve. A block larger than the request is split: the request gets the head, and the tail stays one free block, tagged and pushed on the list of its size. The pool clears the tag from the first and the last word of every block it hands out (from the bump region, a list or a split) before it answers, so the route engine never writes into a block whose edge still carries a tag.
+
+A release reads the word below the block. A tag there ends a free block, whose size gives its first word, and that block is unlinked. The release then reads the word above the block, which is the first word of the next block, and unlinks it if it is free. Unlinking reads and rewrites the head words of the two list neighbours, because the memories have no write mask. The merged block is tagged and pushed on the list of its size. A block that ends at the bump pointer lowers the bump pointer instead, together with a free block below it, and a block at the pool's first word has no lower neighbour. A release makes at most 15 accesses and a take at most 7, each in one of the pool's update cycles.
+
+No free block ever touches another free block or ends at the bump pointer, and no row written for a lookup carries a tag. The unused words of a block shorter than its class can still hold old tags, but only the first and last words of a block are ever read as a neighbour, and those are cleared when the block is handed out.
+
+Level-0 and result pools
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Level 0 holds one-word roots, and a result word is a 20-bit next hop in which every value is legal, so neither can carry a tag. These pools keep one singly linked list per class, with the link in the free block's first word. A take uses the request's own list, else waits for a queued release of its class, else the bump region, else the smallest larger list, and a split returns the tail to the lists in class-sized pieces, largest first. Their blocks never merge.
+
+Reserve
+^^^^^^^
+
+Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset. A node pool clears the tag from the first and last word of every reserve block right after reset, while the reset sweep runs, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k, the block it unlinks in the same pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released and merges like any other block.
+
+Atomic pool operations and the room gate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each pool runs one operation at a time (a take, a check or a release) with all its reads and writes, so a take can never pop a free block that a release has read and is about to absorb. An insert first checks every pool it needs. A pool that grants the check is held for the insert, and starts no release until the insert's take in that pool, or until the insert is refused, so an insert's check and take in a pool form one operation. A check that cannot be granted while the pool has releases queued waits for them and asks again, and the insert completes with NO_SPACE only when nothing is queued. A refused insert has taken and split nothing. A split whose prefix ends at the last level of a chain needs no block at the target's level, because the new node points at the target's own block.
+
+The route engine's own accesses take priority over the allocator's at every update port. A command starts only when no pool has more than two releases due and not done, and its publishing write waits until every pool's deferred-free queue (four entries) has room, because a command unlinks at most one block per pool.
 
 Cuckoo tables
 -------------

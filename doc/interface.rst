@@ -249,7 +249,7 @@ Route commands
 
 A route is identified by its VRF, family, prefix length and the address bits inside the prefix. Address bits below the prefix length are ignored.
 
-- ROUTE_INSERT adds the route. It completes with EXISTS, and changes nothing, if the route is present. It completes with NO_SPACE, and changes nothing, if a block of the size class it needs cannot be had in some pool: none is free in that class, none is left in the pool's never-used region, no larger free block can be split, and none is waiting to be released. Free blocks of smaller classes never merge, so NO_SPACE can come while POOL_FREE is larger than the block needed.
+- ROUTE_INSERT adds the route. It completes with EXISTS, and changes nothing, if the route is present. It completes with NO_SPACE, and changes nothing, if a block of the size class it needs cannot be had in some pool: none is free in that class, none is left in the pool's never-used region, no larger free block can be split, and none is waiting to be released. In pools 1 to 10 free blocks merge with their free neighbours, but in every pool NO_SPACE can still come while POOL_FREE is larger than the block needed, when the free words lie in blocks that are each too small.
 - ROUTE_REPLACE changes the next hop of a present route, and completes with NOT_FOUND if it is absent.
 - ROUTE_DELETE removes a present route, and completes with NOT_FOUND if it is absent. A delete never fails for lack of space.
 
@@ -601,7 +601,11 @@ The occupancy registers count completions: an insert with status OK adds one and
 Pools
 ~~~~~
 
-Node and result memory is handed out in blocks by size class, and POOL_FREE reports the words of each pool that are neither in use, nor waiting to be released, nor held in reserve. Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits. When a delete takes the reserve block of class k, the block it unlinks is marked, and when that block is released its first class-k words refill the reserve and the rest return to the free lists in class-sized pieces, so the reserve is whole again 64 cycles after the delete's publishing write. An insert first checks that every pool it needs can supply its block, and an insert that completes NO_SPACE has taken and split nothing, so every POOL_FREE reads as it did before the insert. After reset every POOL_FREE register reads its pool's size less its reserve. A block unlinked by a command is released 64 cycles after that command's publishing write.
+Node and result memory is handed out in blocks by size class. POOL_FREE[p] reports the words of pool p that are neither in use, nor waiting in the deferred-free queue, nor held in reserve. A block unlinked by a command is released 64 cycles after that command's publishing write, and POOL_FREE counts its words from that cycle on (less a reserve refill, below), even while the pool is still merging it with its neighbours. After reset every POOL_FREE register reads its pool's size less its reserve.
+
+Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits. When a delete takes the reserve block of class k, the block it unlinks in the same pool is marked, and on its release the first class-k words refill the reserve and the rest return to the free words. An insert first checks that every pool it needs can supply its block, and an insert that completes NO_SPACE has taken and split nothing, so every POOL_FREE reads as it did before the insert.
+
+The address at which a block is placed is not part of this specification. When a larger free block is split, pools 1 to 10 give the request the first words of that block and keep the rest as one free block, and pools 0 and 11 give the request the first words and return the rest in class-sized pieces. Which free block a request takes, and whether it comes from a list or from the never-used region, depends on the order of earlier commands and releases, so a testbench must not predict addresses or the order in which pieces are reused. It can rely on POOL_FREE, on NO_SPACE being an insert status only, and on a refused insert changing no POOL_FREE.
 
 .. list-table::
    :header-rows: 1

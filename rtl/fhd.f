@@ -45,6 +45,8 @@ rtl/fhd_rupd_copy.sv
 rtl/fhd_rupd_skip.sv
 rtl/fhd_rupd.sv
 rtl/fhd_alloc_defer.sv
+rtl/fhd_alloc_list.sv
+rtl/fhd_alloc_node.sv
 rtl/fhd_alloc.sv
 rtl/fhd_aupd_hash.sv
 rtl/fhd_aupd_stash_scan.sv

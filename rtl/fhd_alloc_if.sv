@@ -5,50 +5,55 @@ interface fhd_alloc_if;
   import fhd_alloc_pkg::*;
 
   // Block requests
-  logic                         req;
-  block_op_e                    op;
-  logic      [      POOL_W-1:0] pool;
-  logic      [     CLASS_W-1:0] size_class;
-  logic      [BLOCK_ADDR_W-1:0] base;
-  logic                         use_reserve;
-  logic                         refill;
-  logic      [     CLASS_W-1:0] refill_class;
-  logic                         ack;
-  logic                         granted;
-  logic                         from_reserve;
-  logic      [BLOCK_ADDR_W-1:0] grant_base;
+  logic                                         req;
+  block_op_e                                    op;
+  logic      [POOL_W-1:0]                       pool;
+  logic      [CLASS_W-1:0]                      size_class;
+  logic      [BLOCK_ADDR_W-1:0]                 base;
+  logic                                         use_reserve;
+  logic                                         refill;
+  logic      [CLASS_W-1:0]                      refill_class;
+  logic                                         ack;
+  logic                                         granted;
+  logic                                         from_reserve;
+  logic      [BLOCK_ADDR_W-1:0]                 grant_base;
 
-  // The deferred-free queue can take every block of one command
-  logic                         defer_room;
+  // Pools checked for an insert and not yet taken from, which start no release
+  logic      [POOLS-1:0]                        hold;
+
+  // Every pool's deferred-free queue can take a block of one command
+  logic                                         defer_room;
+
+  // No pool has more than DUE_LIMIT releases due and not done, and the reserve is carved
+  logic                                         start_room;
 
   // Publishing write of the command in hand, which starts the release delay of its blocks
-  logic                         publish;
+  logic                                         publish;
 
-  // Free-list link words, carried over the update engine's bank ports
-  logic                         mem_req;
-  logic                         mem_we;
-  logic      [      POOL_W-1:0] mem_pool;
-  logic      [BLOCK_ADDR_W-1:0] mem_addr;
-  link_t                        mem_wdata;
-  logic                         mem_ack;
-  logic                         mem_rvalid;
-  link_t                        mem_rdata;
+  // Tag and link words, one path per pool to its bank's update port
+  logic      [POOLS-1:0]                        mem_req;
+  logic      [POOLS-1:0]                        mem_we;
+  logic      [POOLS-1:0][BLOCK_ADDR_W-1:0]      mem_addr;
+  logic      [POOLS-1:0][ALLOC_WORD_W-1:0]      mem_wdata;
+  logic      [POOLS-1:0]                        mem_ack;
+  logic      [POOLS-1:0]                        mem_rvalid;
+  logic      [POOLS-1:0][ALLOC_WORD_W-1:0]      mem_rdata;
 
   modport rupd(
-      output req, op, pool, size_class, base, use_reserve, refill, refill_class, publish,
-      input ack, granted, from_reserve, grant_base, defer_room,
-      input mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
+      output req, op, pool, size_class, base, use_reserve, refill, refill_class, publish, hold,
+      input ack, granted, from_reserve, grant_base, defer_room, start_room,
+      input mem_req, mem_we, mem_addr, mem_wdata,
       output mem_ack, mem_rvalid, mem_rdata
   );
   modport alloc(
-      input req, op, pool, size_class, base, use_reserve, refill, refill_class, publish,
-      output ack, granted, from_reserve, grant_base, defer_room,
-      output mem_req, mem_we, mem_pool, mem_addr, mem_wdata,
+      input req, op, pool, size_class, base, use_reserve, refill, refill_class, publish, hold,
+      output ack, granted, from_reserve, grant_base, defer_room, start_room,
+      output mem_req, mem_we, mem_addr, mem_wdata,
       input mem_ack, mem_rvalid, mem_rdata
   );
   modport monitor(
-      input req, op, pool, size_class, base, use_reserve, refill, refill_class, publish,
-      input ack, granted, from_reserve, grant_base, defer_room,
-      input mem_req, mem_we, mem_pool, mem_addr, mem_wdata, mem_ack, mem_rvalid, mem_rdata
+      input req, op, pool, size_class, base, use_reserve, refill, refill_class, publish, hold,
+      input ack, granted, from_reserve, grant_base, defer_room, start_room,
+      input mem_req, mem_we, mem_addr, mem_wdata, mem_ack, mem_rvalid, mem_rdata
   );
 endinterface

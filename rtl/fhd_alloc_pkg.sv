@@ -6,17 +6,14 @@ package fhd_alloc_pkg;
   localparam int unsigned POOL_W = 4;
   localparam int unsigned BLOCK_ADDR_W = RESULT_ADDR_W;
   localparam int unsigned BLOCK_WORDS_W = 8;
-  localparam int unsigned DEFER_DEPTH = 32;
-  localparam int unsigned STAMP_W = 10;
+  localparam int unsigned STAMP_W = 8;
 
-  // Most blocks one command defers. A delete unlinks at most one node block per level and one
-  // result block, and a merge can unlink one block more.
-  localparam int unsigned DEFER_MAX_BLOCKS = LEVELS + 2;
+  // Deferred blocks per pool. A command unlinks at most one block per pool, and publishing
+  // writes wait while any pool's queue is full.
+  localparam int unsigned DEFER_DEPTH = 4;
 
-  // Reserve refills waiting for their release stamp. Publishing writes are PUBLISH_FENCE apart
-  // and a refill waits FREE_DELAY after its own, so at most two wait at once.
-  localparam int unsigned REFILL_DEPTH = 2;
-  localparam int unsigned REFILL_INDEX_W = 1;
+  // Releases due and not done in a pool, above which no command starts
+  localparam int unsigned DUE_LIMIT = 2;
 
   localparam int unsigned POOL_ROWS_DEFAULT[POOLS] = '{
       LEVEL_ROWS[0],
@@ -33,7 +30,8 @@ package fhd_alloc_pkg;
       RESULT_ROWS
   };
 
-  // BLOCK_CHECK answers whether a take would be granted, and changes nothing
+  // BLOCK_CHECK answers whether a take would be granted, and changes nothing but the pool's
+  // hold, which keeps releases out until the insert's take in that pool
   typedef enum logic [1:0] {
     BLOCK_TAKE  = 2'd0,
     BLOCK_FREE  = 2'd1,
@@ -41,13 +39,54 @@ package fhd_alloc_pkg;
     BLOCK_CHECK = 2'd3
   } block_op_e;
 
-  // First word of a free block
+  // Free-list link of the level-0 and result pools, in the low bits of a free word
   typedef struct packed {
     logic                    valid;
     logic [BLOCK_ADDR_W-1:0] next;
   } link_t;
 
   localparam int unsigned LINK_W = $bits(link_t);
+
+  // Words that the allocator reads and writes, a node row without the level-7 bitmap
+  localparam int unsigned ALLOC_WORD_W = NODE_W;
+
+  // Free-block tag of the node pools, carried in the key field of a skip row of
+  // FREE_TAG_LEVELS levels. Both end words hold the size, and the first word the list links.
+  localparam int unsigned TAG_SIZE_W = NODE_ADDR_W + 1;
+  localparam int unsigned TAG_PAD_W = SKIP_KEY_W - TAG_SIZE_W - 2 * (NODE_ADDR_W + 1);
+
+  typedef struct packed {
+    logic [TAG_PAD_W-1:0]   pad;
+    logic [TAG_SIZE_W-1:0]  size;
+    logic                   prev_valid;
+    logic [NODE_ADDR_W-1:0] prev;
+    logic                   next_valid;
+    logic [NODE_ADDR_W-1:0] next;
+  } free_tag_t;
+
+  function automatic logic [ALLOC_WORD_W-1:0] tag_word(input free_tag_t tag);
+    skip_t row;
+    row = '0;
+    row.levels = FREE_TAG_LEVELS;
+    row.key = tag;
+    return {1'b1, row};
+  endfunction
+
+  function automatic logic is_tag(input logic [ALLOC_WORD_W-1:0] word);
+    /* verilator lint_off UNUSEDSIGNAL */
+    skip_t row;
+    /* verilator lint_on UNUSEDSIGNAL */
+    row = word[NODE_FIELDS_W-1:0];
+    return word[ROW_TYPE_BIT] && (row.levels == FREE_TAG_LEVELS);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic free_tag_t tag_of(input logic [ALLOC_WORD_W-1:0] word);
+    skip_t row;
+    row = word[NODE_FIELDS_W-1:0];
+    return row.key;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic [POOL_W-1:0]       pool;
@@ -57,9 +96,10 @@ package fhd_alloc_pkg;
 
   // Deferred block, and the reserve class its release refills
   typedef struct packed {
-    block_t             block;
-    logic               refill;
-    logic [CLASS_W-1:0] refill_class;
+    logic [BLOCK_ADDR_W-1:0] base;
+    logic [CLASS_W-1:0]      size_class;
+    logic                    refill;
+    logic [CLASS_W-1:0]      refill_class;
   } defer_t;
 
   function automatic logic [BLOCK_WORDS_W-1:0] class_size(input logic [CLASS_W-1:0] size_class);
@@ -87,6 +127,17 @@ package fhd_alloc_pkg;
     for (int unsigned c = 0; c < SIZE_CLASSES; c++) begin
       if (CLASS_SIZE[c] <= 32'(words)) begin
         class_within = CLASS_W'(c);
+      end
+    end
+  endfunction
+
+  // Free list of a block of the given size: the largest class within it, and the top list for
+  // every larger block
+  function automatic int unsigned list_of(input int unsigned words, input int unsigned lists);
+    list_of = 0;
+    for (int unsigned c = 0; c < lists; c++) begin
+      if (CLASS_SIZE[c] <= words) begin
+        list_of = c;
       end
     end
   endfunction

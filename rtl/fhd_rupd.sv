@@ -177,8 +177,9 @@ module fhd_rupd
   logic       [        POOLS-1:0]                   alloc_pending;
   logic       [       POOL_W-1:0]                   alloc_pool;
 
-  // Capture a command
-  assign cmd.ready = (state == S_IDLE);
+  // Capture a command. None starts while a pool has more than DUE_LIMIT releases due and not
+  // done, because a take could wait behind all of them.
+  assign cmd.ready = (state == S_IDLE) && alloc.start_room;
   assign walk_start = cmd.valid && cmd.ready && cmd.cmd.opcode inside {
       OP_ROUTE_INSERT, OP_ROUTE_REPLACE, OP_ROUTE_DELETE};
 
@@ -323,6 +324,10 @@ module fhd_rupd
     alloc.refill = 1'b0;
     alloc.refill_class = copy_class;
     alloc.publish = cmd.publish;
+    alloc.hold = '0;
+    if (state == S_CHECK || state == S_ALLOC) begin
+      alloc.hold = checked_mask & ~taken_mask;
+    end
     if (state == S_CHECK) begin
       alloc.req = |alloc_pending;
       alloc.op  = BLOCK_CHECK;
@@ -491,7 +496,6 @@ module fhd_rupd
       .bank_rdata(bank_rdata),
       .link_req(alloc.mem_req),
       .link_we(alloc.mem_we),
-      .link_pool(alloc.mem_pool),
       .link_addr(alloc.mem_addr),
       .link_wdata(alloc.mem_wdata),
       .link_ack(alloc.mem_ack),
@@ -545,7 +549,7 @@ module fhd_rupd
 
       case (state)
         S_IDLE: begin
-          if (cmd.valid) begin
+          if (cmd.valid && cmd.ready) begin
             need_mask <= '0;
             checked_mask <= '0;
             taken_mask <= '0;

@@ -22,7 +22,7 @@ module fhd_rupd_port_mux
     input  logic                                 link_req,
     input  logic                                 link_we,
     input  logic              [BLOCK_ADDR_W-1:0] link_addr,
-    input  link_t                                link_wdata,
+    input  logic              [ALLOC_WORD_W-1:0] link_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                 link_ack,
     output logic                                 link_rvalid,
@@ -34,13 +34,13 @@ module fhd_rupd_port_mux
   logic                   req_q;
   logic                   we_q;
   logic                   owner_q;
-  logic                   last_owner;
   logic [PORT_ADDR_W-1:0] addr_q;
   logic [PORT_DATA_W-1:0] wdata_q;
   logic [    LATENCY-1:0] read_owner;
 
-  // Alternate between the two requesters when both wait
-  assign pick_link = link_req && (!own_req || !last_owner);
+  // The engine's own accesses go first, and the allocator's tag and link words take the
+  // update cycles the engine leaves
+  assign pick_link = link_req && !own_req;
 
   // Register the request in front of the bank. A granted request leaves the register at once,
   // and the register loads again one cycle later, because the requester drops its request only
@@ -49,10 +49,8 @@ module fhd_rupd_port_mux
     if (!rst_n) begin
       req_q <= 1'b0;
       owner_q <= 1'b0;
-      last_owner <= 1'b0;
     end else if (port.ack) begin
       req_q <= 1'b0;
-      last_owner <= owner_q;
     end else if (!req_q) begin
       req_q   <= own_req || link_req;
       owner_q <= pick_link;

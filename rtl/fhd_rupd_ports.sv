@@ -14,28 +14,23 @@ module fhd_rupd_ports
     output logic              [       BANKS-1:0] own_ack,
     output logic              [       BANKS-1:0] own_rvalid,
     output logic              [      WORD_W-1:0] bank_rdata [ BANKS],
-    input  logic                                 link_req,
-    input  logic                                 link_we,
-    input  logic              [      POOL_W-1:0] link_pool,
-    input  logic              [BLOCK_ADDR_W-1:0] link_addr,
-    input  link_t                                link_wdata,
-    output logic                                 link_ack,
-    output logic                                 link_rvalid,
-    output link_t                                link_rdata,
+    input  logic              [       POOLS-1:0]                   link_req,
+    input  logic              [       POOLS-1:0]                   link_we,
+    input  logic              [       POOLS-1:0][BLOCK_ADDR_W-1:0] link_addr,
+    input  logic              [       POOLS-1:0][ALLOC_WORD_W-1:0] link_wdata,
+    output logic              [       POOLS-1:0]                   link_ack,
+    output logic              [       POOLS-1:0]                   link_rvalid,
+    output logic              [       POOLS-1:0][ALLOC_WORD_W-1:0] link_rdata,
            fhd_bank_if.engine                    root_port,
            fhd_bank_if.engine                    node_port  [LEVELS],
            fhd_bank_if.engine                    result_port
 );
 
-  logic [BANKS-1:0] bank_link_req;
-  logic [BANKS-1:0] bank_link_ack;
-  logic [BANKS-1:0] bank_link_rvalid;
-
-  // Steer free-list link words to their pool. The root table has no pool, so its request
-  // never rises.
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_link
-    assign bank_link_req[bank] = link_req && (link_pool == POOL_W'(unsigned'(bank)));
-  end
+  // The root table has no pool, so it never carries allocator words
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic root_link_ack;
+  logic root_link_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar node_level = 0; node_level < LEVELS; node_level++) begin : g_node_port
     fhd_rupd_port_mux #(
@@ -52,12 +47,12 @@ module fhd_rupd_ports
         .own_wdata(own_wdata[node_level]),
         .own_ack(own_ack[node_level]),
         .own_rvalid(own_rvalid[node_level]),
-        .link_req(bank_link_req[node_level]),
-        .link_we(link_we),
-        .link_addr(link_addr),
-        .link_wdata(link_wdata),
-        .link_ack(bank_link_ack[node_level]),
-        .link_rvalid(bank_link_rvalid[node_level]),
+        .link_req(link_req[node_level]),
+        .link_we(link_we[node_level]),
+        .link_addr(link_addr[node_level]),
+        .link_wdata(link_wdata[node_level]),
+        .link_ack(link_ack[node_level]),
+        .link_rvalid(link_rvalid[node_level]),
         .rdata(bank_rdata[node_level]),
         .port(node_port[node_level])
     );
@@ -77,12 +72,12 @@ module fhd_rupd_ports
       .own_wdata(own_wdata[POOL_RESULT]),
       .own_ack(own_ack[POOL_RESULT]),
       .own_rvalid(own_rvalid[POOL_RESULT]),
-      .link_req(bank_link_req[POOL_RESULT]),
-      .link_we(link_we),
-      .link_addr(link_addr),
-      .link_wdata(link_wdata),
-      .link_ack(bank_link_ack[POOL_RESULT]),
-      .link_rvalid(bank_link_rvalid[POOL_RESULT]),
+      .link_req(link_req[POOL_RESULT]),
+      .link_we(link_we[POOL_RESULT]),
+      .link_addr(link_addr[POOL_RESULT]),
+      .link_wdata(link_wdata[POOL_RESULT]),
+      .link_ack(link_ack[POOL_RESULT]),
+      .link_rvalid(link_rvalid[POOL_RESULT]),
       .rdata(bank_rdata[POOL_RESULT]),
       .port(result_port)
   );
@@ -101,26 +96,19 @@ module fhd_rupd_ports
       .own_wdata(own_wdata[BANK_ROOT]),
       .own_ack(own_ack[BANK_ROOT]),
       .own_rvalid(own_rvalid[BANK_ROOT]),
-      .link_req(bank_link_req[BANK_ROOT]),
-      .link_we(link_we),
-      .link_addr(link_addr),
-      .link_wdata(link_wdata),
-      .link_ack(bank_link_ack[BANK_ROOT]),
-      .link_rvalid(bank_link_rvalid[BANK_ROOT]),
+      .link_req(1'b0),
+      .link_we(1'b0),
+      .link_addr('0),
+      .link_wdata('0),
+      .link_ack(root_link_ack),
+      .link_rvalid(root_link_rvalid),
       .rdata(bank_rdata[BANK_ROOT]),
       .port(root_port)
   );
 
-  // Return link words to the allocator
-  always_comb begin
-    link_ack = |bank_link_ack;
-    link_rvalid = |bank_link_rvalid;
-    link_rdata = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (bank_link_rvalid[bank]) begin
-        link_rdata = bank_rdata[bank][LINK_W-1:0];
-      end
-    end
+  // Return tag and link words to the allocator
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_link_rdata
+    assign link_rdata[pool] = ALLOC_WORD_W'(bank_rdata[pool]);
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Deferred-free release and reserve refill delay proof harness
+// Deferred-free release delay and room proof harness
 
 module fhd_alloc_defer_formal
   import fhd_pkg::*;
@@ -10,7 +10,6 @@ module fhd_alloc_defer_formal
     input defer_t               push_entry,
     input logic                 pop_request,
     input logic                 pick,
-    input logic   [ POOL_W-1:0] query_pool,
     input logic   [CLASS_W-1:0] query_class
 );
 
@@ -18,66 +17,74 @@ module fhd_alloc_defer_formal
   localparam int unsigned QUEUE_INDEX_W = $clog2(DEFER_DEPTH);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
-  logic                      past_valid = 1'b0;
-  logic                      rst_n;
-  logic                      publish;
-  logic                      push;
-  logic                      pop;
-  defer_t                    head;
-  logic                      due;
-  logic                      full;
-  logic                      refill_full;
-  logic                      refill_fire;
-  block_t                    refill_block;
-  logic   [     CLASS_W-1:0] refill_class;
-  logic                      pool_pending;
-  logic                      class_pending;
+  // A command defers its blocks in the cycles right after its publishing write, one per pool
+  localparam int unsigned DEFER_WINDOW = POOLS + 2;
 
-  logic                      room;
-  logic                      defer_request;
-  logic   [             3:0] pushed;
-  logic                      published;
-  logic                      refill_taken;
-  logic   [       AGE_W-1:0] since_publish;
-  logic                      tracking;
-  logic                      tracked_done;
-  logic                      refill_waiting;
-  logic   [ QUEUE_INDEX_W:0] ahead;
-  logic   [REFILL_INDEX_W:0] refills_ahead;
-  logic   [       AGE_W-1:0] age;
-  logic   [       AGE_W-1:0] deferred_for;
-  logic                      tracked_pop;
-  logic                      tracked_fire;
+  logic                     past_valid = 1'b0;
+  logic                     rst_n;
+  logic   [    STAMP_W-1:0] now;
+  logic   [    STAMP_W-1:0] release_stamp;
+  logic                     publish;
+  logic                     push;
+  logic                     pop;
+  defer_t                   head;
+  logic                     head_due;
+  logic   [QUEUE_INDEX_W:0] due_count;
+  logic                     full;
+  logic                     pending;
+  logic                     due_step;
+  defer_t                   due_entry;
+  logic                     class_pending;
 
-  // Drive the queue as the route update engine and the allocator do. Publishing writes are a
-  // fence apart and wait for room, each command defers at most its largest number of blocks
-  // after the publishing write that unlinks them, at most one of them refills a reserve class,
-  // and a block is released only when due.
-  assign publish = publish_request && room && since_publish >= AGE_W'(PUBLISH_FENCE)
+  logic                     defer_request;
+  logic                     pushed;
+  logic                     published;
+  logic   [      AGE_W-1:0] since_publish;
+  logic                     tracking;
+  logic                     tracked_done;
+  logic   [QUEUE_INDEX_W:0] ahead;
+  logic   [      AGE_W-1:0] age;
+  logic                     tracked_due;
+
+  // Drive one pool's queue as the route update engine and the pool do. Publishing writes are a
+  // fence apart and wait while the queue is full, each command defers at most one block of the
+  // pool after its publishing write, and the pool takes a block only when it is due.
+  assign publish = publish_request && !full && since_publish >= AGE_W'(PUBLISH_FENCE)
       && !push_request;
-  assign defer_request = push_request && published && (32'(pushed) < DEFER_MAX_BLOCKS)
-      && !(push_entry.refill && refill_taken);
-  assign push = defer_request && !full && !(push_entry.refill && refill_full);
-  assign pop = pop_request && due;
+  assign defer_request = push_request && published && !pushed
+      && since_publish < AGE_W'(DEFER_WINDOW);
+  assign push = defer_request && !full;
+  assign pop = pop_request && head_due;
+
+  // Count cycles for release stamps, as fhd_alloc does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+      release_stamp <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (publish) begin
+        release_stamp <= now + STAMP_W'(FREE_DELAY);
+      end
+    end
+  end
 
   fhd_alloc_defer u_defer (
       .clk(clk),
       .rst_n(rst_n),
-      .publish(publish),
+      .now(now),
+      .release_stamp(release_stamp),
       .push(push),
       .push_entry(push_entry),
       .pop(pop),
       .head(head),
-      .due(due),
+      .head_due(head_due),
+      .due_count(due_count),
       .full(full),
-      .room(room),
-      .refill_full(refill_full),
-      .refill_fire(refill_fire),
-      .refill_block(refill_block),
-      .refill_class(refill_class),
-      .query_pool(query_pool),
+      .pending(pending),
+      .due_step(due_step),
+      .due_entry(due_entry),
       .query_class(query_class),
-      .pool_pending(pool_pending),
       .class_pending(class_pending)
   );
 
@@ -92,20 +99,15 @@ module fhd_alloc_defer_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       published     <= 1'b0;
-      refill_taken  <= 1'b0;
-      pushed        <= '0;
+      pushed        <= 1'b0;
       since_publish <= AGE_MAX;
     end else if (publish) begin
       published     <= 1'b1;
-      refill_taken  <= 1'b0;
-      pushed        <= '0;
+      pushed        <= 1'b0;
       since_publish <= AGE_W'(1);
     end else begin
       if (push) begin
-        pushed <= pushed + 1'b1;
-      end
-      if (push && push_entry.refill) begin
-        refill_taken <= 1'b1;
+        pushed <= 1'b1;
       end
       if (since_publish != AGE_MAX) begin
         since_publish <= since_publish + 1'b1;
@@ -113,73 +115,51 @@ module fhd_alloc_defer_formal
     end
   end
 
-  // Follow one deferred block from the publishing write that unlinked it and from its deferral,
-  // counting the entries ahead of it in the queue and, for a refill, in the refill queue
-  assign tracked_pop  = tracking && pop && ahead == '0;
-  assign tracked_fire = refill_waiting && refill_fire && refills_ahead == '0;
+  // Follow one deferred block from the publishing write that unlinked it, counting the entries
+  // that fall due ahead of it
+  assign tracked_due = tracking && due_step && ahead == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tracking       <= 1'b0;
-      tracked_done   <= 1'b0;
-      refill_waiting <= 1'b0;
-      ahead          <= '0;
-      refills_ahead  <= '0;
-      age            <= '0;
-      deferred_for   <= '0;
+      tracking     <= 1'b0;
+      tracked_done <= 1'b0;
+      ahead        <= '0;
+      age          <= '0;
     end else if (!tracking && !tracked_done) begin
-      ahead <= ahead + (QUEUE_INDEX_W + 1)'(push) - (QUEUE_INDEX_W + 1)'(pop);
-      refills_ahead <= refills_ahead + (REFILL_INDEX_W + 1)'(push && push_entry.refill)
-          - (REFILL_INDEX_W + 1)'(refill_fire);
+      ahead <= ahead + (QUEUE_INDEX_W + 1)'(push) - (QUEUE_INDEX_W + 1)'(due_step);
       if (push && pick) begin
-        tracking       <= 1'b1;
-        refill_waiting <= push_entry.refill;
-        age            <= (since_publish == AGE_MAX) ? AGE_MAX : since_publish + 1'b1;
-        deferred_for   <= AGE_W'(1);
-        ahead          <= ahead - (QUEUE_INDEX_W + 1)'(pop);
-        refills_ahead  <= refills_ahead - (REFILL_INDEX_W + 1)'(refill_fire);
+        tracking <= 1'b1;
+        age      <= (since_publish == AGE_MAX) ? AGE_MAX : since_publish + 1'b1;
+        ahead    <= ahead - (QUEUE_INDEX_W + 1)'(due_step);
       end
-    end else begin
+    end else if (tracking) begin
       if (age != AGE_MAX) begin
         age <= age + 1'b1;
       end
-      if (deferred_for != AGE_MAX) begin
-        deferred_for <= deferred_for + 1'b1;
-      end
-      if (tracked_pop) begin
+      if (tracked_due) begin
         tracking     <= 1'b0;
         tracked_done <= 1'b1;
-      end else if (pop) begin
+      end else if (due_step) begin
         ahead <= ahead - 1'b1;
-      end
-      if (tracked_fire) begin
-        refill_waiting <= 1'b0;
-      end else if (refill_fire) begin
-        refills_ahead <= refills_ahead - 1'b1;
       end
     end
   end
 
   // Find room for every block that a command defers after a publishing write that saw room
   a_defer_room :
-  assert property (@(posedge clk) !rst_n || !defer_request || (!full
-      && !(push_entry.refill && refill_full)));
+  assert property (@(posedge clk) !rst_n || !defer_request || !full);
 
   // Release no block before the free delay after its publishing write, which covers a whole
   // lookup
   a_release_delay :
-  assert property (@(posedge clk) !rst_n || !tracked_pop || age >= AGE_W'(FREE_DELAY));
+  assert property (@(posedge clk) !rst_n || !tracked_due || age >= AGE_W'(FREE_DELAY));
 
   a_delay_covers_lookup :
   assert property (@(posedge clk) FREE_DELAY > LOOKUP_LATENCY);
 
-  // Refill a drawn reserve class exactly at the free delay after the publishing write, or in the
-  // cycle after its deferral if that comes later
-  a_refill_delay :
-  assert property (@(posedge clk) !rst_n || !tracked_fire || age >= AGE_W'(FREE_DELAY));
-
-  a_refill_bound :
-  assert property (@(posedge clk) !rst_n || !refill_waiting || age <= AGE_W'(FREE_DELAY)
-      || deferred_for <= AGE_W'(1));
+  // A block falls due exactly at the free delay after its publishing write, whatever the pool
+  // is doing, so POOL_FREE counts it from then on
+  a_release_bound :
+  assert property (@(posedge clk) !rst_n || !tracking || age <= AGE_W'(FREE_DELAY));
 
 endmodule

@@ -1,4 +1,4 @@
-// Allocator ownership and balance proof harness
+// Allocator pool ownership, balance and marker proof harness
 
 module fhd_alloc_formal
   import fhd_pkg::*;
@@ -16,44 +16,29 @@ module fhd_alloc_formal
     input logic                    new_refill,
     input logic [     CLASS_W-1:0] new_refill_class,
     input logic [      HELD_W-1:0] new_slot,
-    input logic [BLOCK_ADDR_W-1:0] pick_word,
-    input link_t                   stale_word
+    input logic                    new_hold,
+    input logic                    bank_ack,
+    input logic [BLOCK_ADDR_W-1:0] pick_word
 );
 
   localparam int unsigned HELD = 3;
-  localparam int unsigned LINKS = 6;
-  localparam int unsigned LINKS_W = 3;
-  localparam int unsigned BUMP_WORDS = 8;
+  localparam int unsigned ROWS = 24;
   localparam int unsigned RELEASE_DELAY = 4;
-  localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned COUNT_W = POOL_FREE_W;
-  localparam logic [POOL_W-1:0] POOL_INDEX = POOL_W'(POOL);
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned COUNT_W = 12;
+  localparam bit MERGING = (POOL != 0) && (POOL != POOL_RESULT);
+  localparam int unsigned CLASSES = pool_classes(POOL);
+  localparam int unsigned RESERVE_CLASSES = reserve_fit_classes(POOL, ROWS);
+  localparam int unsigned LATENCY = (POOL == POOL_RESULT) ? LAT_RESULT : LAT_NODE;
 
-  // Each pool holds its delete reserve and a short bump region below it
-  localparam int unsigned POOL_ROWS[POOLS] = '{
-      BUMP_WORDS,
-      reserve_words(1) + BUMP_WORDS,
-      reserve_words(2) + BUMP_WORDS,
-      reserve_words(3) + BUMP_WORDS,
-      reserve_words(4) + BUMP_WORDS,
-      reserve_words(5) + BUMP_WORDS,
-      reserve_words(6) + BUMP_WORDS,
-      reserve_words(7) + BUMP_WORDS,
-      reserve_words(8) + BUMP_WORDS,
-      reserve_words(9) + BUMP_WORDS,
-      reserve_words(10) + BUMP_WORDS,
-      reserve_words(POOL_RESULT) + BUMP_WORDS
-  };
-
-  // Encoding of the allocator's idle state
-  localparam logic [2:0] ALLOC_IDLE = 3'd0;
-
-  fhd_alloc_if link ();
-  fhd_stat_if stat ();
+  // Bits of a word that the pool reads: the type bit, the level count and the key field
+  localparam int unsigned KEPT_W = 1 + SKIP_LEVELS_W + SKIP_KEY_W;
 
   logic                                     past_valid = 1'b0;
   logic                                     rst_n;
   logic     [BLOCK_ADDR_W-1:0]              chosen_word;
+  logic     [     STAMP_W-1:0]              now;
+  logic     [     STAMP_W-1:0]              release_stamp;
 
   logic                                     req;
   block_op_e                                op;
@@ -63,6 +48,23 @@ module fhd_alloc_formal
   logic     [     CLASS_W-1:0]              refill_class;
   logic     [      HELD_W-1:0]              slot;
   logic                                     legal;
+  logic                                     ack;
+  logic                                     granted;
+  logic                                     from_reserve;
+  logic     [BLOCK_ADDR_W-1:0]              grant_base;
+  logic                                     defer_full;
+  logic                                     start_ok;
+  logic     [ POOL_FREE_W-1:0]              free_words;
+
+  logic                                     mem_req;
+  logic                                     mem_we;
+  logic     [BLOCK_ADDR_W-1:0]              mem_addr;
+  logic     [ALLOC_WORD_W-1:0]              mem_wdata;
+  logic                                     mem_ack;
+  logic     [     LATENCY-1:0]              read_valid;
+  logic     [      KEPT_W-1:0]              read_kept     [LATENCY];
+  logic     [      KEPT_W-1:0]              memory        [ROWS];
+  logic     [ALLOC_WORD_W-1:0]              mem_rdata;
 
   logic     [        HELD-1:0]              held_valid;
   logic     [        HELD-1:0][BLOCK_ADDR_W-1:0] held_base;
@@ -71,53 +73,27 @@ module fhd_alloc_formal
   logic     [      HELD_W-1:0]              open_slot;
   logic     [SIZE_CLASSES-1:0]              owed;
 
-  logic     [     COUNT_W-1:0]              free_mark;
-  logic     [     COUNT_W-1:0]              moved;
-  logic     [     COUNT_W-1:0]              moving;
-  logic                                     settled;
-  logic                                     balanced;
-
   logic                                     take_done;
   logic                                     free_done;
   logic                                     defer_done;
   logic     [BLOCK_WORDS_W-1:0]             size;
   logic                                     grant_covers;
   logic                                     request_covers;
-  logic                                     release_covers;
-  logic                                     releasing;
-  defer_t                                   release_entry;
+  logic                                     due_covers;
+  logic                                     due_step;
+  defer_t                                   due_entry;
+  logic                                     idle;
+  logic                                     ready;
   logic                                     word_held;
   logic                                     word_deferred;
-  logic                                     alloc_idle;
-
-  logic                                     mem_ack;
-  logic     [       LINKS-1:0]              link_valid;
-  logic     [       LINKS-1:0][BLOCK_ADDR_W-1:0] link_addr;
-  link_t    [       LINKS-1:0]              link_word;
-  logic     [       LINKS-1:0]              link_hit;
-  logic     [       LINKS-1:0]              link_open;
-  logic     [     LINKS_W-1:0]              open_link;
-  logic                                     link_full;
-  link_t                                    read_word;
-  logic     [  LAT_RESULT-1:0]              read_valid;
-  link_t    [  LAT_RESULT-1:0]              read_data;
-
-  // Shorten the release delay and the queue so that releases come within the depth
-  fhd_alloc #(
-      .POOL_ROWS(POOL_ROWS),
-      .RELEASE_DELAY(RELEASE_DELAY),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
-  ) u_alloc (
-      .clk(clk),
-      .rst_n(rst_n),
-      .link(link),
-      .stat(stat)
-  );
-
-  // Look into the allocator for its idle state and its deferred-queue releases
-  assign alloc_idle    = u_alloc.state == ALLOC_IDLE;
-  assign releasing     = u_alloc.defer_pop;
-  assign release_entry = u_alloc.defer_head;
+  logic                                     word_edge;
+  logic     [     COUNT_W-1:0]              held_words;
+  logic     [     COUNT_W-1:0]              deferred_words;
+  logic     [     COUNT_W-1:0]              refill_words;
+  logic     [     COUNT_W-1:0]              reserve_words;
+  logic                                     reserve_edge;
+  logic                                     chosen_marked;
+  logic     [     COUNT_W-1:0]              refill_taken;
 
   // Start in reset and pick one word to follow
   always_ff @(posedge clk) begin
@@ -128,6 +104,154 @@ module fhd_alloc_formal
   end
 
   assign rst_n = past_valid;
+
+  always_comb begin
+    assume (32'(chosen_word) < ROWS);
+  end
+
+  // Release stamps, as fhd_alloc keeps them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+      release_stamp <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (new_publish) begin
+        release_stamp <= now + STAMP_W'(RELEASE_DELAY);
+      end
+    end
+  end
+
+  if (MERGING) begin : g_node
+    fhd_alloc_node #(
+        .POOL(POOL),
+        .ROWS(ROWS),
+        .QUEUE_DEPTH(QUEUE_DEPTH)
+    ) u_pool (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(req),
+        .op(op),
+        .size_class(size_class),
+        .base(held_base[slot]),
+        .use_reserve(use_reserve),
+        .refill(refill),
+        .refill_class(refill_class),
+        .hold(new_hold),
+        .ack(ack),
+        .granted(granted),
+        .from_reserve(from_reserve),
+        .grant_base(grant_base),
+        .now(now),
+        .release_stamp(release_stamp),
+        .defer_full(defer_full),
+        .start_ok(start_ok),
+        .mem_req(mem_req),
+        .mem_we(mem_we),
+        .mem_addr(mem_addr),
+        .mem_wdata(mem_wdata),
+        .mem_ack(mem_ack),
+        .mem_rvalid(read_valid[LATENCY-1]),
+        .mem_rdata(mem_rdata),
+        .free_words(free_words)
+    );
+
+    assign due_step = u_pool.due_step;
+    assign due_entry = u_pool.due_entry;
+    assign idle = u_pool.state == u_pool.S_IDLE;
+    assign ready = u_pool.state != u_pool.S_INIT;
+
+    // Reserve words and edges, as the pool holds them
+    always_comb begin
+      reserve_words = '0;
+      reserve_edge = 1'b0;
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        if (u_pool.reserve_valid[index]) begin
+          reserve_words = reserve_words + COUNT_W'(class_size(CLASS_W'(index)));
+          if (32'(chosen_word) == 32'(u_pool.reserve_addr[index])
+              || 32'(chosen_word) == 32'(u_pool.reserve_addr[index])
+              + 32'(class_size(CLASS_W'(index))) - 1) begin
+            reserve_edge = 1'b1;
+          end
+        end
+      end
+    end
+  end else begin : g_list
+    fhd_alloc_list #(
+        .POOL(POOL),
+        .ROWS(ROWS),
+        .QUEUE_DEPTH(QUEUE_DEPTH)
+    ) u_pool (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(req),
+        .op(op),
+        .size_class(size_class),
+        .base(held_base[slot]),
+        .use_reserve(use_reserve),
+        .refill(refill),
+        .refill_class(refill_class),
+        .hold(new_hold),
+        .ack(ack),
+        .granted(granted),
+        .from_reserve(from_reserve),
+        .grant_base(grant_base),
+        .now(now),
+        .release_stamp(release_stamp),
+        .defer_full(defer_full),
+        .start_ok(start_ok),
+        .mem_req(mem_req),
+        .mem_we(mem_we),
+        .mem_addr(mem_addr),
+        .mem_wdata(mem_wdata),
+        .mem_ack(mem_ack),
+        .mem_rvalid(read_valid[LATENCY-1]),
+        .mem_rdata(mem_rdata),
+        .free_words(free_words)
+    );
+
+    assign due_step = u_pool.due_step;
+    assign due_entry = u_pool.due_entry;
+    assign idle = u_pool.state == u_pool.S_IDLE;
+    assign ready = 1'b1;
+    assign reserve_edge = 1'b0;
+
+    always_comb begin
+      reserve_words = '0;
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        if (u_pool.reserve_valid[index]) begin
+          reserve_words = reserve_words + COUNT_W'(class_size(CLASS_W'(index)));
+        end
+      end
+    end
+  end
+
+  // Bank: grants come in any cycle the solver picks, and a word never written holds any value
+  assign mem_ack = mem_req && bank_ack;
+
+  always_ff @(posedge clk) begin
+    if (mem_ack && mem_we && 32'(mem_addr) < ROWS) begin
+      memory[mem_addr] <= {mem_wdata[ROW_TYPE_BIT], mem_wdata[SKIP_LEVELS_W+SKIP_KEY_W+CHILD_BASE_W-1:CHILD_BASE_W]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= '0;
+    end else begin
+      read_valid <= {read_valid[LATENCY-2:0], mem_ack && !mem_we};
+    end
+    read_kept[0] <= (32'(mem_addr) < ROWS) ? memory[mem_addr] : '0;
+    for (int unsigned stage = 1; stage < LATENCY; stage++) begin
+      read_kept[stage] <= read_kept[stage-1];
+    end
+  end
+
+  always_comb begin
+    mem_rdata = '0;
+    mem_rdata[ROW_TYPE_BIT] = read_kept[LATENCY-1][KEPT_W-1];
+    mem_rdata[SKIP_LEVELS_W+SKIP_KEY_W+CHILD_BASE_W-1:CHILD_BASE_W] = read_kept[LATENCY-1][KEPT_W-2:0];
+  end
 
   // Find a free place for the next block taken
   always_comb begin
@@ -141,17 +265,17 @@ module fhd_alloc_formal
   end
 
   // Take or check within the pool's classes, and free or defer only a block in hand. A refill
-  // names a reserve class drawn earlier and no larger than the block.
+  // names a reserve class drawn earlier and smaller than the block.
   always_comb begin
     legal = 1'b0;
     case (new_op)
       BLOCK_TAKE, BLOCK_CHECK: begin
-        legal = 32'(new_class) < pool_classes(POOL) && held_open != '0 && !new_refill;
+        legal = 32'(new_class) < CLASSES && held_open != '0 && !new_refill;
       end
       BLOCK_FREE, BLOCK_DEFER: begin
         legal = 32'(new_slot) < HELD && held_valid[new_slot]
             && (!new_refill || (new_op == BLOCK_DEFER && owed[new_refill_class]
-            && new_refill_class <= held_class[new_slot]));
+            && new_refill_class < held_class[new_slot]));
       end
       default: legal = 1'b0;
     endcase
@@ -161,7 +285,7 @@ module fhd_alloc_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req <= 1'b0;
-    end else if (!req || link.ack) begin
+    end else if (!req || ack) begin
       req          <= new_request && legal;
       op           <= new_op;
       size_class   <= (new_op inside {BLOCK_TAKE, BLOCK_CHECK}) ? new_class : held_class[new_slot];
@@ -172,92 +296,17 @@ module fhd_alloc_formal
     end
   end
 
-  assign link.req          = req;
-  assign link.op           = op;
-  assign link.pool         = POOL_INDEX;
-  assign link.size_class   = size_class;
-  assign link.base         = held_base[slot];
-  assign link.use_reserve  = use_reserve;
-  assign link.refill       = refill;
-  assign link.refill_class = refill_class;
-  assign link.publish      = new_publish;
-
-  // Grant link words at once. A bank grants an update within one slot period, and the allocator
-  // only stalls while it waits, so the wait is left out to reach more operations in the depth.
-  assign mem_ack = link.mem_req;
-  assign link.mem_ack = mem_ack;
-
-  // Keep the link words written so far in a small table. A word never written reads as any
-  // value, as an unwritten memory word would.
-  always_comb begin
-    link_open = ~link_valid;
-    open_link = '0;
-    for (int unsigned index = LINKS; index > 0; index--) begin
-      if (link_open[index-1]) begin
-        open_link = LINKS_W'(index - 1);
-      end
-    end
-    read_word = stale_word;
-    for (int unsigned index = 0; index < LINKS; index++) begin
-      link_hit[index] = link_valid[index] && link_addr[index] == link.mem_addr;
-      if (link_hit[index]) begin
-        read_word = link_word[index];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_valid <= '0;
-      link_full  <= 1'b0;
-    end else if (mem_ack && link.mem_we) begin
-      for (int unsigned index = 0; index < LINKS; index++) begin
-        if (link_hit[index]) begin
-          link_word[index] <= link.mem_wdata;
-        end
-      end
-      if (link_hit == '0) begin
-        if (link_open == '0) begin
-          link_full <= 1'b1;
-        end
-        link_valid[open_link] <= 1'b1;
-        link_addr[open_link]  <= link.mem_addr;
-        link_word[open_link]  <= link.mem_wdata;
-      end
-    end
-  end
-
-  // Return read data at the pool's latency
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid <= '0;
-    end else begin
-      read_valid <= {read_valid[LAT_RESULT-2:0], mem_ack && !link.mem_we};
-    end
-    read_data <= {read_data[LAT_RESULT-2:0], read_word};
-  end
-
-  if (POOL == POOL_RESULT) begin : g_result_latency
-    assign link.mem_rvalid = read_valid[LAT_RESULT-1];
-    assign link.mem_rdata  = read_data[LAT_RESULT-1];
-  end else begin : g_node_latency
-    assign link.mem_rvalid = read_valid[LAT_NODE-1];
-    assign link.mem_rdata  = read_data[LAT_NODE-1];
-  end
-
   // Decode finished requests
-  assign take_done  = req && link.ack && op == BLOCK_TAKE && link.granted;
-  assign free_done  = req && link.ack && op == BLOCK_FREE;
-  assign defer_done = req && link.ack && op == BLOCK_DEFER;
+  assign take_done  = req && ack && op == BLOCK_TAKE && granted;
+  assign free_done  = req && ack && op == BLOCK_FREE;
+  assign defer_done = req && ack && op == BLOCK_DEFER;
   assign size       = class_size(size_class);
 
-  assign grant_covers = chosen_word >= link.grant_base
-      && chosen_word < link.grant_base + BLOCK_ADDR_W'(size);
-  assign request_covers = chosen_word >= link.base
-      && chosen_word < link.base + BLOCK_ADDR_W'(size);
-  assign release_covers = chosen_word >= release_entry.block.base
-      && chosen_word < release_entry.block.base
-      + BLOCK_ADDR_W'(class_size(release_entry.block.size_class));
+  assign grant_covers = chosen_word >= grant_base && chosen_word < grant_base + BLOCK_ADDR_W'(size);
+  assign request_covers = chosen_word >= held_base[slot]
+      && chosen_word < held_base[slot] + BLOCK_ADDR_W'(size);
+  assign due_covers = chosen_word >= due_entry.base
+      && chosen_word < due_entry.base + BLOCK_ADDR_W'(class_size(due_entry.size_class));
 
   // Keep the blocks in hand and the reserve classes drawn
   always_ff @(posedge clk) begin
@@ -267,9 +316,9 @@ module fhd_alloc_formal
     end else begin
       if (take_done) begin
         held_valid[open_slot] <= 1'b1;
-        held_base[open_slot]  <= link.grant_base;
+        held_base[open_slot]  <= grant_base;
         held_class[open_slot] <= size_class;
-        if (link.from_reserve) begin
+        if (from_reserve) begin
           owed[size_class] <= 1'b1;
         end
       end
@@ -282,65 +331,96 @@ module fhd_alloc_formal
     end
   end
 
-  // Track the words that operations move in and out of the free count. A grant takes its words
-  // from the free count unless it comes from the reserve, a free returns them, a deferral moves
-  // allocated words to the queue, and a release returns its block less the reserve class it
-  // refills. Free plus allocated plus deferred plus reserve words stay at the pool size exactly
-  // when the free count moves by these amounts and starts at the pool size less the reserve.
-  assign moving = (free_done ? COUNT_W'(size) : '0)
-      - ((take_done && !link.from_reserve) ? COUNT_W'(size) : '0)
-      + (releasing ? COUNT_W'(class_size(release_entry.block.size_class)) : '0)
-      - ((releasing && release_entry.refill)
-      ? COUNT_W'(class_size(release_entry.refill_class)) : '0);
-
-  assign settled = alloc_idle && !link.ack;
-  assign balanced = stat.pool_free[POOL] == free_mark + moved;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_mark <= COUNT_W'(POOL_ROWS[POOL] - reserve_words(POOL));
-      moved     <= '0;
-    end else if (settled) begin
-      free_mark <= stat.pool_free[POOL];
-      moved     <= moving;
-    end else begin
-      moved <= moved + moving;
+  // Count the words in hand, deferred and on their way to the reserve
+  always_comb begin
+    held_words = '0;
+    for (int unsigned index = 0; index < HELD; index++) begin
+      if (held_valid[index]) begin
+        held_words = held_words + COUNT_W'(class_size(held_class[index]));
+      end
     end
   end
 
-  // Follow the chosen word through grants, returns and releases
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deferred_words <= '0;
+      refill_words   <= '0;
+    end else begin
+      deferred_words <= deferred_words + (defer_done ? COUNT_W'(size) : '0)
+          - (due_step ? COUNT_W'(class_size(due_entry.size_class)) : '0);
+      refill_words <= (due_step && due_entry.refill)
+          ? refill_words + COUNT_W'(class_size(due_entry.refill_class)) : refill_words;
+    end
+  end
+
+  // Follow the chosen word through grants, returns and releases, and note when it is the first
+  // or last word of a block in hand or deferred
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       word_held     <= 1'b0;
       word_deferred <= 1'b0;
+      word_edge     <= 1'b0;
     end else begin
       if (take_done && grant_covers) begin
         word_held <= 1'b1;
+        word_edge <= chosen_word == grant_base
+            || chosen_word == grant_base + BLOCK_ADDR_W'(size) - 1'b1;
       end
       if ((free_done || defer_done) && request_covers) begin
         word_held <= 1'b0;
+        word_edge <= defer_done && word_edge;
       end
       if (defer_done && request_covers) begin
         word_deferred <= 1'b1;
       end
-      if (releasing && release_covers) begin
+      if (due_step && due_covers) begin
         word_deferred <= 1'b0;
+        word_edge <= 1'b0;
       end
     end
   end
 
-  // Never hand out a word that is allocated or waits for release
+  assign chosen_marked = memory[chosen_word][KEPT_W-1]
+      && memory[chosen_word][KEPT_W-2-:SKIP_LEVELS_W] == FREE_TAG_LEVELS;
+
+  // Never hand out a word that is in hand or waits for release
   a_exclusive :
-  assert property (@(posedge clk) !rst_n || link_full || !take_done || !grant_covers
+  assert property (@(posedge clk) !rst_n || !take_done || !grant_covers
       || (!word_held && !word_deferred));
 
   // Keep every block inside its pool
   a_in_pool :
-  assert property (@(posedge clk) !rst_n || !take_done
-      || 32'(link.grant_base) + 32'(size) <= POOL_ROWS[POOL]);
+  assert property (@(posedge clk) !rst_n || !take_done || 32'(grant_base) + 32'(size) <= ROWS);
 
-  // Balance free, allocated, deferred and reserve words between operations
+  // Free, allocated, deferred and reserve words add up to the pool between operations. Words of
+  // a refill count from the release cycle until the reserve takes them.
   a_balanced :
-  assert property (@(posedge clk) !rst_n || !settled || balanced);
+  assert property (@(posedge clk) !rst_n || !idle || !ready
+      || 32'(free_words) + 32'(held_words) + 32'(deferred_words) + 32'(reserve_words)
+      + 32'(refill_words) - 32'(refill_taken) == ROWS);
+
+  // No marker in the first or last word of a block in hand, deferred or in reserve
+  a_unmarked :
+  assert property (@(posedge clk) !rst_n || !MERGING || !ready
+      || !((word_edge && (word_held || word_deferred)) || reserve_edge) || !chosen_marked);
+
+  // Count refill words that have reached the reserve
+  if (MERGING) begin : g_refill_node
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        refill_taken <= '0;
+      end else if (g_node.u_pool.state == g_node.u_pool.S_REFILL_DONE) begin
+        refill_taken <= refill_taken + COUNT_W'(g_node.u_pool.refill_size);
+      end
+    end
+  end else begin : g_refill_list
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        refill_taken <= '0;
+      end else if (g_list.u_pool.defer_pop && g_list.u_pool.defer_head.refill) begin
+        refill_taken <= refill_taken + COUNT_W'(class_size(g_list.u_pool.defer_head.refill_class));
+      end
+    end
+  end
 
 endmodule

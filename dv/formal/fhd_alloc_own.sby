@@ -1,23 +1,22 @@
-# Result pool, release delay 4, queue depth 4, link words granted at once. Depth 12 covers
-# takes from the bump region and from the reserve, frees, deferrals and the first releases
-# from the deferred queue (step 8 at the earliest).
+# Result pool of 24 words, release delay 4, queue depth 2, bank grants in any cycle. Depth 16
+# covers takes from the bump region, a list and the reserve, frees, deferrals and the first
+# releases from the deferred queue.
 
 [options]
 mode bmc
-depth 12
+depth 16
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_stat_if.sv fhd_alloc_if.sv fhd_alloc_defer.sv fhd_alloc.sv fhd_alloc_formal.sv --top fhd_alloc_formal
+read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_alloc_defer.sv fhd_alloc_list.sv fhd_alloc_node.sv fhd_alloc_formal.sv --top fhd_alloc_formal
 prep -top fhd_alloc_formal
 
 [files]
 ../../rtl/fhd_pkg.sv
 ../../rtl/fhd_alloc_pkg.sv
-../../rtl/fhd_stat_if.sv
-../../rtl/fhd_alloc_if.sv
 ../../rtl/fhd_alloc_defer.sv
-../../rtl/fhd_alloc.sv
+../../rtl/fhd_alloc_list.sv
+../../rtl/fhd_alloc_node.sv
 fhd_alloc_formal.sv

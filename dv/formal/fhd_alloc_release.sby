@@ -1,5 +1,5 @@
-# A block unlinked by a publishing write at step 1 reaches its release and its reserve
-# refill at step 65, so depth 68 covers the first releases.
+# A block unlinked by a publishing write at step 1 falls due at step 65, so depth 68 covers the
+# first releases.
 
 [options]
 mode bmc

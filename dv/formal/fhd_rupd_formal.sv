@@ -18,11 +18,11 @@ module fhd_rupd_formal
     input logic                                   alloc_from_reserve,
     input logic [BLOCK_ADDR_W-1:0]                alloc_grant_base,
     input logic                                   alloc_defer_room,
-    input logic                                   mem_req,
-    input logic                                   mem_we,
-    input logic [      POOL_W-1:0]                mem_pool,
-    input logic [BLOCK_ADDR_W-1:0]                mem_addr,
-    input link_t                                  mem_wdata
+    input logic                                   alloc_start_room,
+    input logic [       POOLS-1:0]                mem_req,
+    input logic [       POOLS-1:0]                mem_we,
+    input logic [       POOLS-1:0][BLOCK_ADDR_W-1:0] mem_addr,
+    input logic [       POOLS-1:0][ALLOC_WORD_W-1:0] mem_wdata
 );
 
   fhd_cmd_if route_cmd ();
@@ -156,24 +156,26 @@ module fhd_rupd_formal
   assign alloc.from_reserve = alloc_from_reserve;
   assign alloc.grant_base   = alloc_grant_base;
   assign alloc.defer_room   = alloc_defer_room;
+  assign alloc.start_room   = alloc_start_room;
   assign alloc.mem_req      = mem_req;
   assign alloc.mem_we       = mem_we;
-  assign alloc.mem_pool     = mem_pool;
   assign alloc.mem_addr     = mem_addr;
   assign alloc.mem_wdata    = mem_wdata;
 
   always_comb begin
     assume (!alloc_ack || alloc.req);
-    assume (!mem_req || 32'(mem_pool) < POOLS);
   end
 
   always_ff @(posedge clk) begin
     if (past_valid && $past(rst_n && alloc.req && !alloc_ack)) begin
       assume (alloc.req);
     end
-    if (past_valid && $past(rst_n && mem_req && !alloc.mem_ack)) begin
-      assume (mem_req && mem_we == $past(mem_we) && mem_pool == $past(mem_pool)
-          && mem_addr == $past(mem_addr) && mem_wdata == $past(mem_wdata));
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (past_valid && $past(rst_n && mem_req[pool] && !alloc.mem_ack[pool])) begin
+        assume (mem_req[pool] && mem_we[pool] == $past(mem_we[pool])
+            && mem_addr[pool] == $past(mem_addr[pool])
+            && mem_wdata[pool] == $past(mem_wdata[pool]));
+      end
     end
   end
 

@@ -16,6 +16,8 @@ COMMON := \
 	$(REPO)/rtl/fhd_stat_if.sv \
 	$(REPO)/rtl/fhd_alloc_if.sv \
 	$(REPO)/rtl/fhd_alloc_defer.sv \
+	$(REPO)/rtl/fhd_alloc_list.sv \
+	$(REPO)/rtl/fhd_alloc_node.sv \
 	$(REPO)/rtl/fhd_alloc.sv \
 	$(REPO)/rtl/chk/fhd_alloc_chk.sv
 

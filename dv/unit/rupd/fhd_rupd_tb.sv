@@ -198,10 +198,62 @@ module fhd_rupd_bench
   int unsigned reserve_grants = 0;
   int unsigned deletes = 0;
   int unsigned refusals = 0;
-  int unsigned pops = 0;
-  int unsigned split_pieces = 0;
+  int unsigned tag_reads = 0;
+  int unsigned tag_writes = 0;
   int unsigned returns = 0;
   int unsigned releases = 0;
+
+  // Allocator state of one pool, for the bench's own checks
+  function automatic int unsigned pool_bump(input int unsigned pool);
+    case (pool)
+      0: return 32'(u_alloc.u_root_pool.bump);
+      1: return 32'(u_alloc.g_node_pool[1].u_pool.bump);
+      2: return 32'(u_alloc.g_node_pool[2].u_pool.bump);
+      3: return 32'(u_alloc.g_node_pool[3].u_pool.bump);
+      4: return 32'(u_alloc.g_node_pool[4].u_pool.bump);
+      5: return 32'(u_alloc.g_node_pool[5].u_pool.bump);
+      6: return 32'(u_alloc.g_node_pool[6].u_pool.bump);
+      7: return 32'(u_alloc.g_node_pool[7].u_pool.bump);
+      8: return 32'(u_alloc.g_node_pool[8].u_pool.bump);
+      9: return 32'(u_alloc.g_node_pool[9].u_pool.bump);
+      10: return 32'(u_alloc.g_node_pool[10].u_pool.bump);
+      default: return 32'(u_alloc.u_result_pool.bump);
+    endcase
+  endfunction
+
+  function automatic logic [SIZE_CLASSES-1:0] pool_heads(input int unsigned pool);
+    case (pool)
+      0: return SIZE_CLASSES'(u_alloc.u_root_pool.head_valid);
+      1: return SIZE_CLASSES'(u_alloc.g_node_pool[1].u_pool.head_valid);
+      2: return SIZE_CLASSES'(u_alloc.g_node_pool[2].u_pool.head_valid);
+      3: return SIZE_CLASSES'(u_alloc.g_node_pool[3].u_pool.head_valid);
+      4: return SIZE_CLASSES'(u_alloc.g_node_pool[4].u_pool.head_valid);
+      5: return SIZE_CLASSES'(u_alloc.g_node_pool[5].u_pool.head_valid);
+      6: return SIZE_CLASSES'(u_alloc.g_node_pool[6].u_pool.head_valid);
+      7: return SIZE_CLASSES'(u_alloc.g_node_pool[7].u_pool.head_valid);
+      8: return SIZE_CLASSES'(u_alloc.g_node_pool[8].u_pool.head_valid);
+      9: return SIZE_CLASSES'(u_alloc.g_node_pool[9].u_pool.head_valid);
+      10: return SIZE_CLASSES'(u_alloc.g_node_pool[10].u_pool.head_valid);
+      default: return SIZE_CLASSES'(u_alloc.u_result_pool.head_valid);
+    endcase
+  endfunction
+
+  function automatic logic [POOLS-1:0] release_starts();
+    logic [POOLS-1:0] starts;
+    starts[0] = u_alloc.u_root_pool.defer_pop;
+    starts[1] = u_alloc.g_node_pool[1].u_pool.defer_pop;
+    starts[2] = u_alloc.g_node_pool[2].u_pool.defer_pop;
+    starts[3] = u_alloc.g_node_pool[3].u_pool.defer_pop;
+    starts[4] = u_alloc.g_node_pool[4].u_pool.defer_pop;
+    starts[5] = u_alloc.g_node_pool[5].u_pool.defer_pop;
+    starts[6] = u_alloc.g_node_pool[6].u_pool.defer_pop;
+    starts[7] = u_alloc.g_node_pool[7].u_pool.defer_pop;
+    starts[8] = u_alloc.g_node_pool[8].u_pool.defer_pop;
+    starts[9] = u_alloc.g_node_pool[9].u_pool.defer_pop;
+    starts[10] = u_alloc.g_node_pool[10].u_pool.defer_pop;
+    starts[POOL_RESULT] = u_alloc.u_result_pool.defer_pop;
+    return starts;
+  endfunction
 
   // Count publishing writes and allocator events
   always_ff @(posedge clk) begin
@@ -225,16 +277,11 @@ module fhd_rupd_bench
     if (alloc_link.req && alloc_link.ack && alloc_link.op == BLOCK_FREE) begin
       returns <= returns + 1;
     end
-    if (alloc_link.mem_req && alloc_link.mem_ack) begin
-      if (alloc_link.mem_we && !u_alloc.push_counts) begin
-        split_pieces <= split_pieces + 1;
-      end else if (!alloc_link.mem_we) begin
-        pops <= pops + 1;
-      end
-    end
-    if (u_alloc.defer_pop) begin
-      releases <= releases + 1;
-    end
+    tag_writes <= tag_writes + $countones(alloc_link.mem_req & alloc_link.mem_ack
+        & alloc_link.mem_we);
+    tag_reads <= tag_reads + $countones(alloc_link.mem_req & alloc_link.mem_ack
+        & ~alloc_link.mem_we);
+    releases <= releases + $countones(release_starts());
   end
 
   int unsigned max_errors = 20;
@@ -1385,14 +1432,14 @@ module fhd_rupd_bench
     int unsigned cycles;
     int unsigned published;
     int unsigned free_before[POOLS];
-    logic [BLOCK_ADDR_W-1:0] bump_before[POOLS];
+    int unsigned bump_before[POOLS];
     logic [SIZE_CLASSES-1:0] heads_before[POOLS];
     route_t stored;
     repeat (200) @(posedge clk);
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       free_before[pool]  = stat.pool_free[pool];
-      bump_before[pool]  = u_alloc.bump[pool];
-      heads_before[pool] = u_alloc.head_valid[pool];
+      bump_before[pool]  = pool_bump(pool);
+      heads_before[pool] = pool_heads(pool);
     end
     execute(route_command(OP_ROUTE_INSERT, route), complete, status, cycles, published);
     check(complete && status inside {ST_OK, ST_NO_SPACE}, $sformatf(
@@ -1406,8 +1453,8 @@ module fhd_rupd_bench
       repeat (200) @(posedge clk);
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         check(
-            stat.pool_free[pool] == free_before[pool] && u_alloc.bump[pool] == bump_before[pool]
-              && u_alloc.head_valid[pool] == heads_before[pool],
+            stat.pool_free[pool] == free_before[pool] && pool_bump(pool) == bump_before[pool]
+              && pool_heads(pool) == heads_before[pool],
             $sformatf(
             "%s: pool %0d changed by the refusal, %0d free words, %0d before",
             what,
@@ -1454,7 +1501,7 @@ module fhd_rupd_bench
     delete_route(make_route(10'd60, FAMILY_V4, 24, {96'b0, 32'h0a00_2400}));
     check_all(2);
     repeat (200) @(posedge clk);
-    check(u_alloc.reserve_valid[POOL_RESULT] == '1, "result reserve whole after the deletes");
+    check(u_alloc.u_result_pool.reserve_valid == '1, "result reserve whole after the deletes");
     check_pools();
     report_progress("tight reserve refill");
   endtask
@@ -1486,7 +1533,7 @@ module fhd_rupd_bench
       insert(make_route(10'd61, FAMILY_V6, 48, addr | (128'(value) << 80)), 1'b0);
     end
     fill_results(CLASS_SIZE[SIZE_CLASSES-1], 0);
-    check(u_alloc.head_valid[POOL_RESULT] == SIZE_CLASSES'(1) << (SIZE_CLASSES - 1),
+    check(pool_heads(POOL_RESULT) == SIZE_CLASSES'(1) << (SIZE_CLASSES - 1),
           "tight: the only free result block is of class 127");
 
     $display("tight: an insert refused at level 8, then the array grown to 127");
@@ -1577,7 +1624,7 @@ module fhd_rupd_bench
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       start_free[pool] = stat.pool_free[pool];
     end
-    start_bump = u_alloc.bump[POOL_RESULT];
+    start_bump = pool_bump(POOL_RESULT);
     for (int unsigned count = 1; count <= flaps; count++) begin
       extra = make_route(10'd13, FAMILY_V4, 24, {96'b0, 32'h0a1e_0700});
       insert(extra, 1'b0);
@@ -1601,11 +1648,11 @@ module fhd_rupd_bench
     end
     // One block of each class may come from the bump region while the lists warm up
     check(
-        u_alloc.bump[POOL_RESULT] <= start_bump + 15, $sformatf(
-        "flap: %0d result words taken from the bump region", u_alloc.bump[POOL_RESULT] - start_bump
+        pool_bump(POOL_RESULT) <= start_bump + 15, $sformatf(
+        "flap: %0d result words taken from the bump region", pool_bump(POOL_RESULT) - start_bump
         ));
     $display("flap: %0d bump words used, pool 11 at %0d free words",
-             u_alloc.bump[POOL_RESULT] - start_bump, stat.pool_free[POOL_RESULT]);
+             pool_bump(POOL_RESULT) - start_bump, stat.pool_free[POOL_RESULT]);
   endtask
 
   // Full level-0 pool: a VRF's last route is deleted and a new VRF inserted at once
@@ -1760,8 +1807,8 @@ module fhd_rupd_bench
     repeat (200) @(posedge clk);
     check_pools();
     $display(
-        "allocator: %0d granted (%0d from free lists), %0d refused, %0d returned, %0d released, %0d split pieces",
-        grants, pops, refusals, returns, releases, split_pieces);
+        "allocator: %0d granted, %0d refused, %0d returned, %0d released, %0d tag reads, %0d tag writes",
+        grants, refusals, returns, releases, tag_reads, tag_writes);
     $display(
         "%s: %0d passed, %0d failed",
         string'((MODE == MODE_SMALL) ? "small pools" : (MODE == MODE_TIGHT) ? "tight pools" : "full pools"),
