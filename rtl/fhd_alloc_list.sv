@@ -43,7 +43,8 @@ module fhd_alloc_list
     output logic      [ POOL_FREE_W-1:0] free_words
 );
 
-  localparam int unsigned POOL_ADDR_W = $clog2(ROWS + 1);
+  // Addresses and sizes, wide enough for the largest class even in a pool smaller than it
+  localparam int unsigned POOL_ADDR_W = $clog2((ROWS + 1 > 256) ? ROWS + 1 : 256);
   localparam int unsigned RESERVE_BASE = ROWS - reserve_offset(RESERVE_CLASSES);
   localparam int unsigned BUMP_LIMIT = ROWS - reserve_fit_words(POOL, ROWS);
 

@@ -39,7 +39,8 @@ module fhd_alloc_node
     output logic      [ POOL_FREE_W-1:0] free_words
 );
 
-  localparam int unsigned POOL_ADDR_W = $clog2(ROWS + 1);
+  // Addresses and sizes, wide enough for the largest class even in a pool smaller than it
+  localparam int unsigned POOL_ADDR_W = $clog2((ROWS + 1 > 128) ? ROWS + 1 : 128);
   localparam int unsigned LIST_W = $clog2(LISTS);
   localparam int unsigned RESERVE_BASE = ROWS - reserve_offset(RESERVE_CLASSES);
   localparam int unsigned BUMP_LIMIT = ROWS - reserve_fit_words(POOL, ROWS);
@@ -126,6 +127,20 @@ module fhd_alloc_node
   logic                            grantable;
   logic   [       LIST_W-1:0]      push_list;
   logic   [       LIST_W-1:0]      unlink_list;
+  logic   [  POOL_ADDR_W-1:0]      list_source;
+  logic   [       LIST_W-1:0]      source_list;
+  logic   [       LIST_W-1:0]      head_index;
+  logic                            head_read_valid;
+  logic   [  POOL_ADDR_W-1:0]      head_read_addr;
+  logic                            head_write;
+  logic   [       LIST_W-1:0]      head_write_list;
+  logic                            head_write_valid;
+  logic   [  POOL_ADDR_W-1:0]      head_write_addr;
+  logic   [      CLASS_W-1:0]      lookup_class;
+  logic   [  POOL_ADDR_W-1:0]      lookup_size;
+  logic   [      CLASS_W-1:0]      reserve_index;
+  logic   [  POOL_ADDR_W-1:0]      reserve_read_addr;
+  logic   [  POOL_ADDR_W-1:0]      free_count;
   logic                            unlink_is_head;
   free_tag_t                       read_tag;
   logic                            read_is_tag;
@@ -148,8 +163,8 @@ module fhd_alloc_node
   logic                            class_pending;
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [  POOL_ADDR_W-1:0]      access_addr;
-  logic   [  POOL_FREE_W-1:0]      free_gain;
-  logic   [  POOL_FREE_W-1:0]      free_spend;
+  logic   [  POOL_ADDR_W-1:0]      free_gain;
+  logic   [  POOL_ADDR_W-1:0]      free_spend;
 
   function automatic logic [LIST_W-1:0] list_index(input logic [POOL_ADDR_W-1:0] words);
     list_index = '0;
@@ -198,10 +213,17 @@ module fhd_alloc_node
   // Room gate: releases due and not done, counting the one in progress
   assign start_ok = (state != S_INIT) && (32'(due_count) + 32'(release_busy) <= DUE_LIMIT);
 
+  // Share one class size lookup between a release, the reserve carving and a request, because
+  // only one of them is decoded in any cycle
+  assign lookup_class = (state == S_INIT) ? init_class : defer_pop ? defer_head.size_class
+      : size_class;
+  assign lookup_size = words_of(lookup_class);
+  assign init_size = lookup_size;
+
   // Choose the source of a take: own list, bump region, a larger list, the reserve. This is the
   // allocation policy, and nothing else decides it.
   always_comb begin
-    request_size = words_of(size_class);
+    request_size = lookup_size;
     own_hit = head_valid[size_class];
     bump_next = (POOL_ADDR_W + 1)'(bump) + (POOL_ADDR_W + 1)'(request_size);
     bump_fits = bump_next <= (POOL_ADDR_W + 1)'(BUMP_LIMIT);
@@ -234,11 +256,68 @@ module fhd_alloc_node
   assign read_tag = tag_of(mem_rdata);
   assign read_is_tag = is_tag(mem_rdata);
 
-  assign push_list = list_index(push_size);
-  assign unlink_list = list_index(unlink_size);
-  assign unlink_is_head = head_valid[unlink_list] && (head_addr[unlink_list] == unlink_base);
+  // Find the list of a block once, when its size is known: a split's tail, a merged block, or a
+  // neighbour whose tag was just read
+  assign list_source = (state == S_RESPOND) ? rest_size : (state == S_MERGED) ? merged_size
+      : POOL_ADDR_W'(read_tag.size);
+  assign source_list = list_index(list_source);
+
+  // One read port on the list heads
+  always_comb begin
+    case (state)
+      S_IDLE: head_index = (source == SOURCE_OWN) ? LIST_W'(size_class) : above_list;
+      S_UNLINK: head_index = unlink_list;
+      default: head_index = push_list;
+    endcase
+  end
+
+  assign head_read_valid = head_valid[head_index];
+  assign head_read_addr = head_addr[head_index];
+  assign unlink_is_head = head_read_valid && (head_read_addr == unlink_base);
   assign release_end = release_base + release_size;
-  assign init_size = words_of(init_class);
+
+  // One write port on the list heads: a pop, an unlinked head, a push
+  always_comb begin
+    head_write = 1'b0;
+    head_write_list = push_list;
+    head_write_valid = 1'b1;
+    head_write_addr = push_base;
+    case (state)
+      S_POP: begin
+        head_write = access_done;
+        head_write_list = take_list;
+        head_write_valid = read_tag.next_valid;
+        head_write_addr = POOL_ADDR_W'(read_tag.next);
+      end
+      S_UNLINK: begin
+        head_write = unlink_is_head;
+        head_write_list = unlink_list;
+        head_write_valid = unlink_tag.next_valid;
+        head_write_addr = POOL_ADDR_W'(unlink_tag.next);
+      end
+      S_PUSH_FIRST: head_write = access_done && (push_size == POOL_ADDR_W'(1));
+      S_PUSH_LAST: head_write = access_done;
+      default: head_write = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= '0;
+    end else if (head_write) begin
+      head_valid[head_write_list] <= head_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_write) begin
+      head_addr[head_write_list] <= head_write_addr;
+    end
+  end
+
+  // One read port on the reserve
+  assign reserve_index = (state == S_INIT) ? init_class : size_class;
+  assign reserve_read_addr = reserve_addr[reserve_index];
 
   // Tag and link accesses, one at a time
   always_comb begin
@@ -249,8 +328,8 @@ module fhd_alloc_node
     case (state)
       S_INIT: begin
         mem_req  = (RESERVE_CLASSES != 0);
-        access_addr = init_last ? reserve_addr[init_class] + init_size - POOL_ADDR_W'(1)
-            : reserve_addr[init_class];
+        access_addr = init_last ? reserve_read_addr + init_size - POOL_ADDR_W'(1)
+            : reserve_read_addr;
       end
       S_POP: begin
         mem_req  = !read_sent;
@@ -323,13 +402,13 @@ module fhd_alloc_node
         });
       end
       S_PUSH_OLD_READ: begin
-        mem_req  = !read_sent && head_valid[push_list];
+        mem_req  = !read_sent && head_read_valid;
         mem_we   = 1'b0;
-        access_addr = head_addr[push_list];
+        access_addr = head_read_addr;
       end
       S_PUSH_OLD_WRITE: begin
         mem_req = 1'b1;
-        access_addr = head_addr[push_list];
+        access_addr = head_read_addr;
         mem_wdata = tag_word('{
             pad: '0,
             size: neighbour_tag.size,
@@ -347,8 +426,8 @@ module fhd_alloc_node
             size: TAG_SIZE_W'(push_size),
             prev_valid: 1'b0,
             prev: '0,
-            next_valid: head_valid[push_list],
-            next: NODE_ADDR_W'(head_addr[push_list])
+            next_valid: head_read_valid,
+            next: NODE_ADDR_W'(head_read_addr)
         });
       end
       S_PUSH_LAST: begin
@@ -387,34 +466,35 @@ module fhd_alloc_node
     free_gain = '0;
     free_spend = '0;
     if (due_step) begin
-      free_gain = POOL_FREE_W'(class_size(due_entry.size_class))
-          - (due_entry.refill ? POOL_FREE_W'(class_size(due_entry.refill_class)) : '0);
+      free_gain = words_of(due_entry.size_class)
+          - (due_entry.refill ? words_of(due_entry.refill_class) : '0);
     end
     if (state == S_IDLE && !defer_pop && req && op == BLOCK_FREE) begin
-      free_gain = free_gain + POOL_FREE_W'(class_size(size_class));
+      free_gain = free_gain + lookup_size;
     end
     if (state == S_IDLE && !defer_pop && req && op == BLOCK_TAKE && source == SOURCE_BUMP) begin
-      free_spend = POOL_FREE_W'(request_size);
+      free_spend = request_size;
     end
     if (state == S_POP && access_done) begin
-      free_spend = POOL_FREE_W'(op_size);
+      free_spend = op_size;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_words <= POOL_FREE_W'(BUMP_LIMIT);
+      free_count <= POOL_ADDR_W'(BUMP_LIMIT);
     end else begin
-      free_words <= free_words + free_gain - free_spend;
+      free_count <= free_count + free_gain - free_spend;
     end
   end
+
+  assign free_words = POOL_FREE_W'(free_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_INIT;
       init_class <= '0;
       init_last <= 1'b0;
-      head_valid <= '0;
       bump <= '0;
       granted <= 1'b0;
       from_reserve <= 1'b0;
@@ -451,21 +531,21 @@ module fhd_alloc_node
           if (defer_pop) begin
             release_busy <= 1'b1;
             release_base <= POOL_ADDR_W'(defer_head.base);
-            release_size <= words_of(defer_head.size_class);
+            release_size <= lookup_size;
             refill_index <= defer_head.refill_class;
             refill_size <= words_of(defer_head.refill_class);
             state <= defer_head.refill ? S_REFILL_FIRST : S_BELOW;
             merged_base <= POOL_ADDR_W'(defer_head.base);
-            merged_size <= words_of(defer_head.size_class);
+            merged_size <= lookup_size;
             if (!defer_head.refill && defer_head.base == '0) begin
               state <= S_ABOVE;
             end
           end else if (req && op == BLOCK_FREE) begin
             op_free <= 1'b1;
             release_base <= POOL_ADDR_W'(base);
-            release_size <= words_of(size_class);
+            release_size <= lookup_size;
             merged_base <= POOL_ADDR_W'(base);
-            merged_size <= words_of(size_class);
+            merged_size <= lookup_size;
             state <= (base == '0) ? S_ABOVE : S_BELOW;
           end else if (req && (op == BLOCK_TAKE || op == BLOCK_CHECK)) begin
             op_size <= request_size;
@@ -480,8 +560,8 @@ module fhd_alloc_node
             end else begin
               case (source)
                 SOURCE_OWN, SOURCE_ABOVE: begin
-                  take_list <= (source == SOURCE_OWN) ? LIST_W'(size_class) : above_list;
-                  block_base <= head_addr[(source == SOURCE_OWN) ? LIST_W'(size_class) : above_list];
+                  take_list <= head_index;
+                  block_base <= head_read_addr;
                   state <= S_POP;
                 end
                 SOURCE_BUMP: begin
@@ -494,7 +574,7 @@ module fhd_alloc_node
                 SOURCE_RESERVE: begin
                   granted <= 1'b1;
                   from_reserve <= 1'b1;
-                  grant_base <= BLOCK_ADDR_W'(reserve_addr[size_class]);
+                  grant_base <= BLOCK_ADDR_W'(reserve_read_addr);
                   reserve_valid[size_class] <= 1'b0;
                   state <= S_RESPOND;
                 end
@@ -513,8 +593,6 @@ module fhd_alloc_node
         // Pop the list head and keep what the request leaves of it
         S_POP: begin
           if (access_done) begin
-            head_valid[take_list] <= read_tag.next_valid;
-            head_addr[take_list] <= POOL_ADDR_W'(read_tag.next);
             granted <= 1'b1;
             grant_base <= BLOCK_ADDR_W'(block_base);
             rest_size <= POOL_ADDR_W'(read_tag.size) - op_size;
@@ -541,6 +619,7 @@ module fhd_alloc_node
           end else if (rest_size != '0) begin
             push_base <= block_base + op_size;
             push_size <= rest_size;
+            push_list <= source_list;
             state <= S_PUSH_OLD_READ;
           end else begin
             state <= S_IDLE;
@@ -577,6 +656,7 @@ module fhd_alloc_node
             if (read_is_tag) begin
               unlink_base <= release_base - POOL_ADDR_W'(read_tag.size);
               unlink_size <= POOL_ADDR_W'(read_tag.size);
+              unlink_list <= source_list;
               unlink_tag <= read_tag;
               unlink_upper <= 1'b0;
               state <= (read_tag.size == TAG_SIZE_W'(1)) ? S_UNLINK : S_BELOW_HEAD;
@@ -602,6 +682,7 @@ module fhd_alloc_node
             if (read_is_tag) begin
               unlink_base <= release_end;
               unlink_size <= POOL_ADDR_W'(read_tag.size);
+              unlink_list <= source_list;
               unlink_tag <= read_tag;
               unlink_upper <= 1'b1;
               state <= S_UNLINK;
@@ -615,8 +696,6 @@ module fhd_alloc_node
         // while it is the head, so popping a head needs no write.
         S_UNLINK: begin
           if (unlink_is_head) begin
-            head_valid[unlink_list] <= unlink_tag.next_valid;
-            head_addr[unlink_list] <= POOL_ADDR_W'(unlink_tag.next);
             state <= unlink_upper ? S_MERGED : S_ABOVE;
           end else begin
             state <= S_UNLINK_PREV_READ;
@@ -662,12 +741,13 @@ module fhd_alloc_node
         S_MERGED: begin
           push_base <= merged_base;
           push_size <= merged_size;
+          push_list <= source_list;
           state <= S_PUSH_OLD_READ;
         end
 
         // Push a free block on the list of its size
         S_PUSH_OLD_READ: begin
-          if (!head_valid[push_list]) begin
+          if (!head_read_valid) begin
             state <= S_PUSH_FIRST;
           end else if (access_done) begin
             neighbour_tag <= read_tag;
@@ -684,8 +764,6 @@ module fhd_alloc_node
         S_PUSH_FIRST: begin
           if (access_done) begin
             if (push_size == POOL_ADDR_W'(1)) begin
-              head_valid[push_list] <= 1'b1;
-              head_addr[push_list] <= push_base;
               state <= op_free ? S_RESPOND : S_IDLE;
             end else begin
               state <= S_PUSH_LAST;
@@ -695,8 +773,6 @@ module fhd_alloc_node
 
         S_PUSH_LAST: begin
           if (access_done) begin
-            head_valid[push_list] <= 1'b1;
-            head_addr[push_list] <= push_base;
             state <= op_free ? S_RESPOND : S_IDLE;
           end
         end

@@ -31,6 +31,12 @@ module fhd_alloc_formal
   localparam int unsigned RESERVE_CLASSES = reserve_fit_classes(POOL, ROWS);
   localparam int unsigned LATENCY = (POOL == POOL_RESULT) ? LAT_RESULT : LAT_NODE;
 
+  // Encodings of the pools' states that the harness looks for
+  localparam logic [4:0] NODE_INIT = 5'd0;
+  localparam logic [4:0] NODE_IDLE = 5'd1;
+  localparam logic [4:0] NODE_REFILL_DONE = 5'd8;
+  localparam logic [2:0] LIST_IDLE = 3'd0;
+
   // Bits of a word that the pool reads: the type bit, the level count and the key field
   localparam int unsigned KEPT_W = 1 + SKIP_LEVELS_W + SKIP_KEY_W;
 
@@ -158,8 +164,8 @@ module fhd_alloc_formal
 
     assign due_step = u_pool.due_step;
     assign due_entry = u_pool.due_entry;
-    assign idle = u_pool.state == u_pool.S_IDLE;
-    assign ready = u_pool.state != u_pool.S_INIT;
+    assign idle = u_pool.state == NODE_IDLE;
+    assign ready = u_pool.state != NODE_INIT;
 
     // Reserve words and edges, as the pool holds them
     always_comb begin
@@ -212,7 +218,7 @@ module fhd_alloc_formal
 
     assign due_step = u_pool.due_step;
     assign due_entry = u_pool.due_entry;
-    assign idle = u_pool.state == u_pool.S_IDLE;
+    assign idle = u_pool.state == LIST_IDLE;
     assign ready = 1'b1;
     assign reserve_edge = 1'b0;
 
@@ -281,11 +287,14 @@ module fhd_alloc_formal
     endcase
   end
 
-  // Raise a legal request and hold it until it is acknowledged
+  // Raise a legal request and hold it until it is acknowledged. A new request waits one cycle
+  // after an acknowledgement, so that it sees the blocks in hand updated.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req <= 1'b0;
-    end else if (!req || ack) begin
+    end else if (ack) begin
+      req <= 1'b0;
+    end else if (!req) begin
       req          <= new_request && legal;
       op           <= new_op;
       size_class   <= (new_op inside {BLOCK_TAKE, BLOCK_CHECK}) ? new_class : held_class[new_slot];
@@ -409,7 +418,7 @@ module fhd_alloc_formal
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         refill_taken <= '0;
-      end else if (g_node.u_pool.state == g_node.u_pool.S_REFILL_DONE) begin
+      end else if (g_node.u_pool.state == NODE_REFILL_DONE) begin
         refill_taken <= refill_taken + COUNT_W'(g_node.u_pool.refill_size);
       end
     end

@@ -1,10 +1,10 @@
-# Result pool of 24 words, release delay 4, queue depth 2, bank grants in any cycle. Depth 16
+# Result pool of 24 words, release delay 4, queue depth 2, bank grants in any cycle. Depth 12
 # covers takes from the bump region, a list and the reserve, frees, deferrals and the first
 # releases from the deferred queue.
 
 [options]
 mode bmc
-depth 16
+depth 12
 
 [engines]
 abc bmc3

@@ -40,6 +40,7 @@ module fhd_alloc_chk
 );
 
   localparam int unsigned COUNT_W = 24;
+  localparam int unsigned INDEX_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
 
   typedef enum logic [1:0] {
     WORD_FREE,
@@ -180,7 +181,9 @@ module fhd_alloc_chk
     end
   endfunction
 
-  assign balanced = 32'(free_words) + 32'(taken) + 32'(deferred) + 32'(refilling) + 32'(reserved)
+  // A refill counts in the reserve from the cycle its reserve class turns valid
+  assign balanced = 32'(free_words) + 32'(taken) + 32'(deferred) + 32'(refilling)
+      - ((reserve_rise != '0 && ready) ? 32'(refill_words(reserve_rise)) : 0) + 32'(reserved)
       == ROWS;
 
   // Never hand out a word that is taken, deferred, free in another block or in reserve
@@ -205,6 +208,12 @@ module fhd_alloc_chk
 
   a_reserve_unmarked :
   assert property (@(posedge clk) disable iff (!rst_n) !refill_marked);
+
+  // A refill finds its reserve class empty, drawn by the delete that marked the block
+  a_refill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(due_step && due_entry.refill && 32'(due_entry.refill_class) < CLASSES
+      && reserve_valid[INDEX_W'(due_entry.refill_class)]));
 
   // A pool held for an insert starts no release
   a_hold_blocks_release :

@@ -24,6 +24,14 @@ module fhd_alloc_tb
   localparam int unsigned NODE_LISTS = pool_classes(1);
   localparam int unsigned HANG_CYCLES = 20000;
 
+  // Encodings of the pools' states that the bench looks for
+  localparam logic [4:0] NODE_IDLE = 5'd1;
+  localparam logic [4:0] NODE_RESPOND = 5'd5;
+  localparam logic [4:0] NODE_BELOW = 5'd9;
+  localparam logic [4:0] NODE_ABOVE = 5'd11;
+  localparam logic [4:0] NODE_UNLINK_PREV_READ = 5'd13;
+  localparam logic [2:0] LIST_IDLE = 3'd0;
+
   typedef struct {
     int unsigned pool;
     int unsigned base;
@@ -137,13 +145,13 @@ module fhd_alloc_tb
         node_head[pool][list] = 32'(u_alloc.g_node_pool[pool].u_pool.head_addr[list]);
       end
       pool_quiet[pool] = u_alloc.g_node_pool[pool].u_pool.state
-          == u_alloc.g_node_pool[pool].u_pool.S_IDLE
+          == NODE_IDLE
           && u_alloc.g_node_pool[pool].u_pool.u_defer.count == '0;
     end
 
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        if (u_alloc.g_node_pool[pool].u_pool.state == u_alloc.g_node_pool[pool].u_pool.S_BELOW
+        if (u_alloc.g_node_pool[pool].u_pool.state == NODE_BELOW
             && u_alloc.g_node_pool[pool].u_pool.access_done) begin
           below_free <= u_alloc.g_node_pool[pool].u_pool.read_is_tag;
           merged_below <= merged_below + 32'(u_alloc.g_node_pool[pool].u_pool.read_is_tag);
@@ -154,23 +162,22 @@ module fhd_alloc_tb
               + 32'(u_alloc.g_node_pool[pool].u_pool.defer_head.base == '0);
           refilled <= refilled + 32'(u_alloc.g_node_pool[pool].u_pool.defer_head.refill);
         end
-        if (u_alloc.g_node_pool[pool].u_pool.state == u_alloc.g_node_pool[pool].u_pool.S_ABOVE
+        if (u_alloc.g_node_pool[pool].u_pool.state == NODE_ABOVE
             && u_alloc.g_node_pool[pool].u_pool.access_done
             && u_alloc.g_node_pool[pool].u_pool.read_is_tag) begin
           merged_above <= merged_above + 1;
           merged_both <= merged_both + 32'(below_free);
         end
-        if (u_alloc.g_node_pool[pool].u_pool.state == u_alloc.g_node_pool[pool].u_pool.S_ABOVE
+        if (u_alloc.g_node_pool[pool].u_pool.state == NODE_ABOVE
             && u_alloc.g_node_pool[pool].u_pool.release_end
             == u_alloc.g_node_pool[pool].u_pool.bump) begin
           lowered_bump <= lowered_bump + 1;
         end
-        if (u_alloc.g_node_pool[pool].u_pool.state == u_alloc.g_node_pool[pool].u_pool.S_RESPOND
+        if (u_alloc.g_node_pool[pool].u_pool.state == NODE_RESPOND
             && u_alloc.g_node_pool[pool].u_pool.rest_size != '0) begin
           split_takes <= split_takes + 1;
         end
-        if (u_alloc.g_node_pool[pool].u_pool.state
-            == u_alloc.g_node_pool[pool].u_pool.S_UNLINK_PREV_READ
+        if (u_alloc.g_node_pool[pool].u_pool.state == NODE_UNLINK_PREV_READ
             && u_alloc.g_node_pool[pool].u_pool.access_done) begin
           unlinked_inner <= unlinked_inner + 1;
         end
@@ -178,9 +185,9 @@ module fhd_alloc_tb
     end
   end
 
-  assign pool_quiet[0] = u_alloc.u_root_pool.state == u_alloc.u_root_pool.S_IDLE
+  assign pool_quiet[0] = u_alloc.u_root_pool.state == LIST_IDLE
       && u_alloc.u_root_pool.u_defer.count == '0;
-  assign pool_quiet[POOL_RESULT] = u_alloc.u_result_pool.state == u_alloc.u_result_pool.S_IDLE
+  assign pool_quiet[POOL_RESULT] = u_alloc.u_result_pool.state == LIST_IDLE
       && u_alloc.u_result_pool.u_defer.count == '0;
 
   // Blocks in hand, per pool, and the time of the last publishing write
@@ -417,9 +424,12 @@ module fhd_alloc_tb
         check(first || (tag.prev_valid && 32'(tag.prev) == previous), $sformatf(
               "%s: pool %0d block %0d links back to %0d, not %0d", step, pool, addr, tag.prev,
               previous));
-        check(addr + size <= bump_limit(pool) && addr + size <= node_bump[pool], $sformatf(
-              "%s: pool %0d block %0d of %0d words passes the bump pointer %0d", step, pool, addr,
-              size, node_bump[pool]));
+        // A block handed out from the reserve is an ordinary block once released, so free
+        // blocks can also lie in the reserve area above the bump region
+        check(addr + size <= TB_POOL_ROWS[pool] && (addr + size <= node_bump[pool]
+              || addr >= bump_limit(pool)), $sformatf(
+              "%s: pool %0d block %0d of %0d words lies across the bump pointer %0d", step, pool,
+              addr, size, node_bump[pool]));
         last_tag = tag_of(memory[pool][addr+size-1]);
         check(is_tag(memory[pool][addr+size-1]) && 32'(last_tag.size) == size, $sformatf(
               "%s: pool %0d block %0d has no tail tag of size %0d", step, pool, addr, size));
@@ -476,9 +486,10 @@ module fhd_alloc_tb
     for (int unsigned count = 1; count <= operations; count++) begin
       int unsigned kind;
       int unsigned pool;
+      // Mostly inserts, so that pools fill, refuse and make deletes draw on the reserve
       kind = $urandom_range(9);
       pool = $urandom_range(POOLS - 1);
-      if (kind < 5) begin
+      if (kind < 6) begin
         int unsigned pools[$];
         pools.push_back(pool);
         if ($urandom_range(2) == 0) begin
