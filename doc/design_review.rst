@@ -146,14 +146,14 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Each pool runs one operation at a time (a release, a take or a check) with all its reads and writes. A pool that grants an insert's check is held, and starts no release until the insert's take there or its refusal. Pools run in parallel.
      - The ownership and marker assertions of ``fhd_alloc_chk`` in every test, the allocator bench of ``dv/unit/rupd`` (releases and takes of one pool meeting under random bank grants), ``make formal`` (fhd_alloc_own, fhd_alloc_own_node)
-     - See the README for the latest run
+     - Pass in the allocator bench (seeds 1 to 3, about 173,000 checks each, with merges below, above and both, bump lowerings and inner unlinks) and in the top-level route tests. fhd_alloc_own passes to depth 12. Directed tests of this sequence are not written yet.
    * - A class-10 block holds a 9-entry array, and its unused last word still carries an old free tag of size one. Releasing the block above reads it as a free one-word block, unlinks it with stale links and lists it, so live rows are overwritten and one word belongs to a live block and to a free block. A reset leaves such tags in reserve blocks too.
      - High
      - The tag is cleared from the first and the last word of every block handed out, every reserve block carved at reset and every block that refills the reserve. A tag in the word below then proves that the block below is free.
      - The marker assertions of ``fhd_alloc_chk``, the allocator bench of ``dv/unit/rupd`` (memory planted with stale tags, a reset in mid-churn), ``make formal`` (fhd_alloc_own_node, with memory words that start with any contents)
-     - See the README for the latest run
+     - Pass in the allocator bench (seeds 1 to 3) and in the top-level route tests. Directed tests of this sequence are not written yet.
    * - A bulk load frees one result array per insert, and each release can take over 60 cycles of a busy bank, so releases fall behind, the deferred-free queue fills, and an insert waiting for a release waits behind up to 32 of them, about 2,600 to 3,800 cycles for a 127-entry array.
      - Medium
      - A command starts only when no pool has more than two releases due and not done, and its publishing write still waits for room in every pool's deferred-free queue. Each pool has a queue of its own, so releases of different pools do not wait for each other.
      - ``route_latency`` and ``route_wide_array`` (update time at full lookup load), ``make capacity`` (update time in the load and in churn, the 127-entry arrays at levels 7 and 10 with releases pending), outside CI
-     - See the README for the latest run
+     - ``route_latency``: 1,000 updates at full lookup load, mean 123 and max 668 cycles. ``route_wide_array``: max 1,585 cycles. ``make capacity`` not run with this allocator.
