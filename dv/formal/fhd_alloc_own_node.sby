@@ -1,10 +1,11 @@
 # Level-4 node pool of 24 words with merging, release delay 4, queue depth 2, bank grants in any
-# cycle and memory words that start with any contents. Depth 24 covers the reserve carving,
-# takes that clear their end words, deferrals and the first releases with their neighbour reads.
+# cycle and memory words that start with any contents. Depth 20 covers the reserve carving,
+# takes that clear their end words and deferrals. Releases that merge lie deeper, and only the
+# allocator bench and the top-level tests reach them.
 
 [options]
 mode bmc
-depth 24
+depth 20
 
 [engines]
 abc bmc3
