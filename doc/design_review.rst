@@ -146,7 +146,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Each pool runs one operation at a time (a release, a take or a check) with all its reads and writes. A pool that grants an insert's check is held, and starts no release until the insert's take there or its refusal. Pools run in parallel.
      - The ownership and marker assertions of ``fhd_alloc_chk`` in every test, the allocator bench of ``dv/unit/rupd`` (releases and takes of one pool meeting under random bank grants), ``make formal`` (fhd_alloc_own, fhd_alloc_own_node)
-     - Pass in the allocator bench (seeds 1 to 3, about 173,000 checks each, with merges below, above and both, bump lowerings and inner unlinks) and in the top-level route tests. fhd_alloc_own passes to depth 12. Directed tests of this sequence are not written yet.
+     - Pass in the allocator bench (seeds 1 to 3, about 173,000 checks each, with merges below, above and both, bump lowerings and inner unlinks) and in the top-level route tests. fhd_alloc_own passes to depth 12 and fhd_alloc_own_node to depth 20, which does not yet reach a merging release. Directed tests of this sequence are not written yet.
    * - A class-10 block holds a 9-entry array, and its unused last word still carries an old free tag of size one. Releasing the block above reads it as a free one-word block, unlinks it with stale links and lists it, so live rows are overwritten and one word belongs to a live block and to a free block. A reset leaves such tags in reserve blocks too.
      - High
      - The tag is cleared from the first and the last word of every block handed out, every reserve block carved at reset and every block that refills the reserve. A tag in the word below then proves that the block below is free.

@@ -101,10 +101,10 @@ The formal jobs are these. Times are wall clock of single runs on a loaded machi
 | fhd_bank_grant | every bank update request granted within six cycles, no lookup in the update cycle | abc pdr | unbounded | 7 s |
 | fhd_ctl_order | every received command completes exactly once, in order, within a bound, and publishing writes are at least 48 cycles apart given engines that publish only while the fence is open, with the reset sweep shortened to 16 rows by a parameter that only the harness sets | abc pdr | unbounded | 276 s |
 | fhd_rupd_fence | the route engine publishes only while the fence is open and only in the cycle its bank write is granted, with node memories that return only skip rows the engine can write | smtbmc yices | 28 | 206 s |
-| fhd_alloc_own, fhd_alloc_own_node | no word handed out twice while held or deferred, and free plus allocated plus deferred plus reserve words equal the pool size (result pool and level-4 pool, release delay and queue depth shortened to 4) | abc bmc3 | 12 | 190 s, 157 s |
-| fhd_alloc_release | no release before 64 cycles after the publishing write, and a drawn reserve class refilled exactly then | abc bmc3 | 68 | 189 s |
-| fhd_alloc_defer_room | no deferral finds the deferred-free queue or the refills full, given that publishing waits for room | abc pdr | unbounded | 13 s |
-| fhd_alloc_own_long (`make formal-long`) | as fhd_alloc_own | smtbmc yices | 14 | 555 s |
+| fhd_alloc_own, fhd_alloc_own_node | no word handed out twice while held or deferred, free plus allocated plus deferred plus reserve words equal the pool size, and (level-4 pool) no tag in the first or last word of a block held, deferred or in reserve, with memory words that start with any contents (one 24-word pool, release delay 4, queue depth 2) | abc bmc3 | 12, 20 | 172 s, 167 s |
+| fhd_alloc_release | no block falls due before 64 cycles after its publishing write, and every block falls due by then | abc bmc3 | 68 | 37 s |
+| fhd_alloc_defer_room | no deferral finds a pool's deferred-free queue full, given that publishing waits for room | abc pdr | unbounded | 920 s |
+| fhd_alloc_own_long (`make formal-long`) | as fhd_alloc_own | smtbmc yices | 20 | not run |
 | fhd_rupd_reach_long (`make formal-long`) | covers: the publishing write of a skip row split and of a merge into a regular node | smtbmc yices | cover, 44 | both reached at step 43, 371 s |
 | fhd_rupd_fence_long (`make formal-long`) | as fhd_rupd_fence, deep enough for a split or a merge, with node memories that return only skip rows the engine can write | smtbmc yices | 44 | 3,292 s |
 | fhd_aupd_findable_long (`make formal-long`) | a chosen IPv4 rule of tuple 0 is in one of its buckets or in the stash in every cycle until a delete of it is accepted, from a loaded table that the solver chooses under the assumptions listed in its .sby file, at the `FHD_FORMAL` sizes | smtbmc bitwuzla | 19 | 1,370 s |
