@@ -1703,6 +1703,14 @@ module fhd_rupd_bench
         check(stat.pool_free[pool] == POOL_FREE_W'(TB_POOL_ROWS[pool] - model_reserve(pool)),
               $sformatf("pool %0d: %0d words free after reset", pool, stat.pool_free[pool]));
       end
+      // Commands wait while the node pools clear the end words of their reserve blocks
+      begin
+        int unsigned waited = 0;
+        while (!route_cmd.ready && waited < 2 * SIZE_CLASSES * SLOT_PERIOD + 16) begin
+          @(negedge clk);
+          waited++;
+        end
+      end
       check(route_cmd.ready && !route_cmd.done, "engine idle after reset");
       routes.delete();
       sweep_roots();
