@@ -145,6 +145,7 @@ module fhd_alloc_node
   free_tag_t                       read_tag;
   logic                            read_is_tag;
   logic   [       POOL_ADDR_W-1:0]      release_end;
+  logic                                 release_at_top;
   logic   [       POOL_ADDR_W-1:0]      init_size;
 
   // Deferred queue
@@ -276,6 +277,10 @@ module fhd_alloc_node
   assign unlink_is_head = head_read_valid && (head_read_addr == unlink_base);
   assign release_end = release_base + release_size;
 
+  // Skip the read above a block that ends at the last row. The tiled memory rounds its rows up,
+  // so the word past the pool holds power-up contents that can look like a free tag.
+  assign release_at_top = (release_end == POOL_ADDR_W'(ROWS));
+
   // One write port on the list heads: a pop, an unlinked head, a push
   always_comb begin
     head_write = 1'b0;
@@ -363,7 +368,7 @@ module fhd_alloc_node
         access_addr = unlink_base;
       end
       S_ABOVE: begin
-        mem_req  = !read_sent && (release_end != bump);
+        mem_req  = !read_sent && (release_end != bump) && !release_at_top;
         mem_we   = 1'b0;
         access_addr = release_end;
       end
@@ -678,6 +683,8 @@ module fhd_alloc_node
           if (release_end == bump) begin
             bump <= merged_base;
             state <= op_free ? S_RESPOND : S_IDLE;
+          end else if (release_at_top) begin
+            state <= S_MERGED;
           end else if (access_done) begin
             if (read_is_tag) begin
               unlink_base <= release_end;

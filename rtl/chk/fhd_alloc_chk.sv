@@ -229,6 +229,10 @@ module fhd_alloc_chk
       mem_req && !mem_ack |=> mem_req && $stable(mem_we) && $stable(mem_addr)
       && $stable(mem_wdata));
 
+  // Every access stays inside the pool
+  a_mem_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_req |-> 32'(mem_addr) < ROWS);
+
   // Block requests are held until acknowledged
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
