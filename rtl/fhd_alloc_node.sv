@@ -146,6 +146,7 @@ module fhd_alloc_node
   logic                            read_is_tag;
   logic   [       POOL_ADDR_W-1:0]      release_end;
   logic                                 release_at_top;
+  logic                                 release_above_bump;
   logic   [       POOL_ADDR_W-1:0]      init_size;
 
   // Deferred queue
@@ -281,6 +282,10 @@ module fhd_alloc_node
   // so the word past the pool holds power-up contents that can look like a free tag.
   assign release_at_top = (release_end == POOL_ADDR_W'(ROWS));
 
+  // Skip the read below a block above the bump pointer, a drawn reserve block, because the word
+  // below it lies in the bump region, never written or left with a stale tag by a lowering.
+  assign release_above_bump = (release_base > bump);
+
   // One write port on the list heads: a pop, an unlinked head, a push
   always_comb begin
     head_write = 1'b0;
@@ -358,7 +363,7 @@ module fhd_alloc_node
         access_addr = release_base + refill_size - POOL_ADDR_W'(1);
       end
       S_BELOW: begin
-        mem_req  = !read_sent;
+        mem_req  = !read_sent && !release_above_bump;
         mem_we   = 1'b0;
         access_addr = release_base - POOL_ADDR_W'(1);
       end
@@ -657,7 +662,9 @@ module fhd_alloc_node
 
         // A marker in the word below ends a free block, whose size gives its first word
         S_BELOW: begin
-          if (access_done) begin
+          if (release_above_bump) begin
+            state <= S_ABOVE;
+          end else if (access_done) begin
             if (read_is_tag) begin
               unlink_base <= release_base - POOL_ADDR_W'(read_tag.size);
               unlink_size <= POOL_ADDR_W'(read_tag.size);
