@@ -41,6 +41,11 @@ typedef struct {
 localparam int Forever = 32'h7fff_ffff;
 
 // Pool sizes and block size classes
+`ifdef FHD_REDUCED
+localparam int PoolWords[PoolCount] = '{
+    512, 512, 512, 512, 512, 512, 512, 512, 512, 512, 512, 2048
+};
+`else
 localparam int PoolWords[PoolCount] = '{
     2048,
     5823,
@@ -55,6 +60,7 @@ localparam int PoolWords[PoolCount] = '{
     2481,
     345386
 };
+`endif
 localparam int ClassCount = 22;
 localparam int SizeClasses[ClassCount] = '{
     1,

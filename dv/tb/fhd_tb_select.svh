@@ -1,6 +1,7 @@
 // Test selection
 
 `include "dv/tests/fhd_cov_tests.svh"
+`include "dv/tests/fhd_alloc_merge_tests.svh"
 
 function automatic fhd_test_base fhd_test_create(string name);
   case (name)
@@ -31,6 +32,7 @@ function automatic fhd_test_base fhd_test_create(string name);
       if (test == null) test = fhd_capacity_create(name);
       if (test == null) test = fhd_cov_tests_create(name);
       if (test == null) test = fhd_soak_create(name);
+      if (test == null) test = fhd_alloc_merge_create(name);
       return test;
     end
   endcase
