@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test tb clean synth capacity planted coverage formal formal-long mutants
+.PHONY: all lint elab test tb tb-reduced clean synth capacity planted coverage formal formal-long mutants
 
 all: lint elab test
 
@@ -42,9 +42,18 @@ $(BUILD)/tb/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f
 	  -Idv/tb -Idv/tests --top-module fhd_tb -Mdir $(BUILD)/tb -o Vfhd_tb > $(BUILD)/tb/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb/build.log; exit 1; }
 
+# Build the top-level testbench at the reduced sizes, for the tests that need small pools
+tb-reduced: $(BUILD)/tb_reduced/Vfhd_tb
+
+$(BUILD)/tb_reduced/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f
+	@mkdir -p $(BUILD)/tb_reduced
+	verilator $(VERILATOR_SIM_FLAGS) +define+FHD_REDUCED -f rtl/fhd.f $(CHK_FILES) $(TB_FILES) \
+	  -Idv/tb -Idv/tests --top-module fhd_tb -Mdir $(BUILD)/tb_reduced -o Vfhd_tb \
+	  > $(BUILD)/tb_reduced/build.log 2>&1 || { tail -40 $(BUILD)/tb_reduced/build.log; exit 1; }
+
 # Run unit and top-level tests. The script builds the top-level testbench beside the unit benches.
 test:
-	scripts/run_tests.sh $(BUILD) tb BUILD=$(BUILD) JOBS=$(JOBS)
+	scripts/run_tests.sh $(BUILD) tb tb-reduced BUILD=$(BUILD) JOBS=$(JOBS)
 
 clean:
 	rm -rf $(BUILD)
@@ -178,11 +187,18 @@ $(COVERAGE_DIR)/tb/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f $(COV
 	  -f rtl/fhd.f $(CHK_FILES) $(TB_FILES) $(COVERAGE_FILES) -Idv/tb -Idv/tests -I. \
 	  --top-module fhd_tb -Mdir $(COVERAGE_DIR)/tb -o Vfhd_tb > $(COVERAGE_DIR)/tb/build.log 2>&1 \
 	  || { tail -40 $(COVERAGE_DIR)/tb/build.log; exit 1; }
+$(COVERAGE_DIR)/tb_reduced/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f $(COVERAGE_DEPS)
+	@mkdir -p $(COVERAGE_DIR)/tb_reduced
+	PATH=$(COVERAGE_PATH) FHD_COVERAGE_JOBS=$(COVERAGE_JOBS) verilator $(VERILATOR_SIM_FLAGS) \
+	  +define+FHD_REDUCED -f rtl/fhd.f $(CHK_FILES) $(TB_FILES) $(COVERAGE_FILES) -Idv/tb -Idv/tests -I. \
+	  --top-module fhd_tb -Mdir $(COVERAGE_DIR)/tb_reduced -o Vfhd_tb \
+	  > $(COVERAGE_DIR)/tb_reduced/build.log 2>&1 || { tail -40 $(COVERAGE_DIR)/tb_reduced/build.log; exit 1; }
 coverage:
 	@rm -rf $(COVERAGE_DIR)/data && mkdir -p $(COVERAGE_DIR)/data
 	@echo "coverage: running the CI suite, data in $(COVERAGE_DIR)/data"
 	@suite=0; PATH=$(COVERAGE_PATH) FHD_COVERAGE_JOBS=2 FHD_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)/data) \
-	  JOBS=$(COVERAGE_JOBS) scripts/run_tests.sh $(COVERAGE_DIR) $(COVERAGE_DIR)/tb/Vfhd_tb BUILD=$(BUILD) \
+	  JOBS=$(COVERAGE_JOBS) scripts/run_tests.sh $(COVERAGE_DIR) $(COVERAGE_DIR)/tb/Vfhd_tb \
+	  $(COVERAGE_DIR)/tb_reduced/Vfhd_tb BUILD=$(BUILD) \
 	  COVERAGE_JOBS=$(COVERAGE_JOBS) || suite=1; \
 	echo "coverage: merging $$(ls $(COVERAGE_DIR)/data | wc -l) data files"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || exit 1; \

@@ -66,11 +66,13 @@ done
 # Start one top-level run. The wall-clock limit only catches a hung process, because every
 # test has its own cycle watchdog, and it allows for a machine shared with other targets.
 top_level() {
-  local name seed extra
+  local name seed extra bench=tb
   read -r name seed extra <<< "$1"
+  # Rows with +reduced run on the reduced-size testbench
+  case " $extra " in *" +reduced "*) bench=tb_reduced ;; esac
   # shellcheck disable=SC2086
   launch "$name.$seed" "$log_dir/${name}_$seed.log" \
-    timeout 3600 "$build/tb/Vfhd_tb" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    timeout 3600 "$build/$bench/Vfhd_tb" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 +ram_seed="$seed" $extra
 }
 
