@@ -231,39 +231,9 @@ class fhd_alloc_merge_reserve extends fhd_alloc_merge_base;
   endfunction
 
   task run();
-    int shrinking;
-    int above;
-    int guard;
-    int probe2;
-    int below;
     if (!reduced_bench()) return;
     start();
-
-    // A three-entry array with a one-word block above it, in a full pool
-    build(shrinking, 3, "three-entry array");
-    build(above, 1);
-    build(guard, 1);
-    build(probe2, 2, "class-2 array for a class-3 probe");
-    fill(0, 1'b1);
-    foreach (fillers[i])
-    if (shadow.owner_start[fillers[i]] + 1 == shadow.owner_start[shrinking]) below = fillers[i];
-    expect_adjacent(shrinking, above, "array with a block above");
-    expect_adjacent(below, shrinking, "array with a block below");
-    flood_probes();
-
-    // Only a one-word block is free, so the 3-to-2 delete draws reserve class 2. Its old block
-    // refills the reserve with its head and releases its last word, which merges above.
-    shrink(above, "free the word above the array");
-    grow(fillers[0], "class 2 must be refused");
-    shrink(shrinking, "delete draws reserve class 2");
-    expect_merge(shrinking, 2, "rest of the refilling block merges above");
-    grow(probe2, "class 3 must be refused beside the refilled reserve");
-    grow(fillers[0], "class 2 fits the merged rest");
-
-    // Release the block right below the refilled reserve block
-    shrink(below, "release below a reserve block");
-    expect_merge(below, 0, "no merge with the reserve");
-    grow(probe2, "class 3 must be refused beside the refilled reserve");
+    reserve_layout();
     finish_merge();
   endtask
 endclass
@@ -329,6 +299,15 @@ endclass
 class fhd_alloc_merge_race extends fhd_alloc_merge_base;
   int spacing_step = 5;
   int spacing_last = 125;
+  int gaps[$];
+
+  // Cycles from the delete's completion to the insert's, shortest and longest
+  function string gap_range();
+    int shortest = gaps.min()[0];
+    int widest = gaps.max()[0];
+    gaps.delete();
+    return $sformatf("the insert completed %0d to %0d cycles after the delete", shortest, widest);
+  endfunction
 
   function new(string name = "alloc_merge_race");
     super.new(name);
@@ -337,12 +316,15 @@ class fhd_alloc_merge_race extends fhd_alloc_merge_base;
   // Delete one block, then after some cycles insert a one-entry array in a new VRF
   task delete_then_insert(int released, int spacing, output int taker);
     int status;
+    int index;
     queue_change(released, -1, status);
     wait_commands();
     repeat (spacing) @(posedge env.sys.clk);
     taker = new_vrf();
     queue_change(taker, 1, status);
+    index = env.last_command();
     wait_commands();
+    gaps.push_back(int'(env.scoreboard.presented[index-1] - env.scoreboard.presented[index-2]));
     settle();
     probe_all();
     compare_all();
@@ -377,12 +359,14 @@ class fhd_alloc_merge_race extends fhd_alloc_merge_base;
     flood_probes();
     progress($sformatf("free neighbour above: spacings 0 to %0d cycles", spacing_last));
     for (int s = 0; s <= spacing_last; s += spacing_step) round(released, fillers[0], s);
+    progress(gap_range());
 
     // The released block ends at the bump pointer, with one never-used word above
     shrink(top, "lower the bump pointer past the free word");
     build(released, 1, "block that ends at the bump pointer");
     progress($sformatf("at the bump pointer: spacings 0 to %0d cycles", spacing_last));
     for (int s = 0; s <= spacing_last; s += spacing_step) round(released, fillers[0], s);
+    progress(gap_range());
     finish_merge();
   endtask
 endclass

@@ -474,6 +474,37 @@ class fhd_alloc_merge_base extends fhd_route_step_base;
 `endif
   endfunction
 
+  // A three-entry array with a one-word block above it, in a full pool. Only a one-word block is
+  // free, so the 3-to-2 delete draws reserve class 2. Its old block refills the reserve with its
+  // head and releases its last word, which merges above. Then the block right below the
+  // refilled reserve block is released.
+  task reserve_layout();
+    int shrinking;
+    int above;
+    int guard;
+    int probe2;
+    int below;
+    build(shrinking, 3, "three-entry array");
+    build(above, 1);
+    build(guard, 1);
+    build(probe2, 2, "class-2 array for a class-3 probe");
+    fill(0, 1'b1);
+    foreach (fillers[i])
+    if (shadow.owner_start[fillers[i]] + 1 == shadow.owner_start[shrinking]) below = fillers[i];
+    expect_adjacent(shrinking, above, "array with a block above");
+    expect_adjacent(below, shrinking, "array with a block below");
+    flood_probes();
+    shrink(above, "free the word above the array");
+    grow(fillers[0], "class 2 must be refused");
+    shrink(shrinking, "delete draws reserve class 2");
+    expect_merge(shrinking, 2, "rest of the refilling block merges above");
+    grow(probe2, "class 3 must be refused beside the refilled reserve");
+    grow(fillers[0], "class 2 fits the merged rest");
+    shrink(below, "release below a reserve block");
+    expect_merge(below, 0, "no merge with the reserve");
+    grow(probe2, "class 3 must be refused beside the refilled reserve");
+  endtask
+
   task start();
     shadow = new(pool, PoolResetFree[pool]);
     env.set_cpl_backpressure(0);

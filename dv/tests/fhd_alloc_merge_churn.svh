@@ -44,11 +44,9 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
     return route;
   endfunction
 
-  // One random command, then every check once its blocks are released
-  task churn_step(bit filling);
+  // Queue one random insert or delete of a live route
+  task queue_random(bit filling, int delete_status = StatusOk);
     route_entry live[$];
-    int index;
-    int taken;
     env.model.live_routes(live);
     if (live.size() == 0 || filling || $urandom_range(99) < 50) begin
       route_entry route = random_route();
@@ -58,9 +56,16 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
     end else begin
       route_entry target = live[$urandom_range(live.size()-1)];
       env.route_delete(target.vrf, target.v6, with_junk(target.v6, target.prefix, target.length),
-                       target.length, StatusOk);
+                       target.length, delete_status);
       deletes++;
     end
+  endtask
+
+  // One random command, then every check once its blocks are released
+  task churn_step(bit filling);
+    int index;
+    int taken;
+    queue_random(filling);
     index = env.last_command();
 
     // Each command has its own cycle limit
@@ -106,7 +111,7 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
     trim();
   endtask
 
-  // Fill until the table size or the first refusal, then insert and delete at random, so the
+  // Fill until the table size or the tenth refusal, then insert and delete at random, so the
   // table stays near the level at which a small pool refuses
   task churn(int commands);
     bit filling = 1'b1;
@@ -117,7 +122,7 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
                        commands, table_size, churn_vrfs));
     for (int i = 1; i <= commands; i++) begin
       churn_step(filling);
-      if (filling && (no_space_count > refused_before ||
+      if (filling && (no_space_count >= refused_before + 10 ||
                       env.model.routes_v4 + env.model.routes_v6 >= table_size))
       begin
         filling = 1'b0;
@@ -151,6 +156,7 @@ endclass
 
 // Reset while neighbours are being released and merged, then the same layouts and churn again
 class fhd_alloc_merge_reset extends fhd_alloc_merge_churn;
+  int top_row;
   function new(string name = "alloc_merge_reset");
     super.new(name);
     churn_commands = 300;
@@ -162,6 +168,7 @@ class fhd_alloc_merge_reset extends fhd_alloc_merge_churn;
     int status;
     fill(5);
     foreach (row[i]) build(row[i], 1);
+    top_row = row[4];
     flood_probes();
     queue_change(row[1], -1, status);
     first_index = env.last_command();
@@ -174,6 +181,7 @@ class fhd_alloc_merge_reset extends fhd_alloc_merge_churn;
     int delay;
     int after_reset[PoolCount];
     int probe2;
+    int probe3;
     if (!reduced_bench()) return;
     start();
     build(probe2, 2);
@@ -196,19 +204,38 @@ class fhd_alloc_merge_reset extends fhd_alloc_merge_churn;
             "POOL_FREE[%0d] reads %0d after the reset, %0d expected", p, after_reset[p],
             PoolResetFree[p]));
 
-    // The same layout merges again, with the old tags still in memory
-    build(probe2, 2);
+    // The same layout merges again, with the old tags still in memory, and the top block then
+    // lowers the bump pointer past the merged block, just below the reserve
+    build(probe3, 3);
     release_three(first);
     settle();
     probe_all();
     compare_all();
-    grow(probe2, "class 3 fits the three merged words");
+    shrink(top_row, "release the block below the reserve, above the merged block");
+    expect_merge(top_row, 5, "bump lowered past the merged block");
+    grow(probe3, "class 4 fits the lowered region");
     stop_flood();
 
-    // Then random churn over the same memory
+    // Random churn over the same memory, then a reset in the middle of a burst of commands
+    empty_table();
     churn_vrfs = '{next_vrf, next_vrf + 1, next_vrf + 2};
     churn(churn_commands);
-    empty_table();
+    for (int i = 0; i < 6; i++) queue_random(1'b0, StatusAny);
+    delay = 50 + $urandom_range(400);
+    repeat (delay) @(posedge env.sys.clk);
+    progress($sformatf("reset in a burst of 6 commands, %0d cycles in, %0d of them completed",
+                       delay, env.scoreboard.completed - (env.scoreboard.commands.size() - 6)));
+    env.stop_traffic();
+    env.reset_dut(16);
+    restart();
+    read_all(after_reset);
+    for (int p = 0; p < PoolCount; p++)
+      check(after_reset[p] == PoolResetFree[p], $sformatf(
+            "POOL_FREE[%0d] reads %0d after the reset in churn, %0d expected", p, after_reset[p],
+            PoolResetFree[p]));
+
+    // A reserve draw and refill, and releases beside the reserve block, over the old tags
+    reserve_layout();
     finish();
   endtask
 endclass
