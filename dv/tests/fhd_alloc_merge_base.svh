@@ -379,8 +379,8 @@ class fhd_alloc_merge_base extends fhd_route_step_base;
   // A fresh VRF with an array of the given size
   task build(output int vrf, input int size, input string what = "");
     vrf = new_vrf();
-    for (int i = 0; i < size - 1; i++) grow(vrf);
-    grow(vrf, what);
+    for (int i = 0; i < size - 1 && last_matched; i++) grow(vrf);
+    if (last_matched) grow(vrf, what);
   endtask
 
   // One-entry VRFs until the never-used region holds only the given words and no one-word

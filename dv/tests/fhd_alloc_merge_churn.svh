@@ -142,6 +142,7 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
   endtask
 
   task run();
+    int wide;
     if (!reduced_bench()) return;
     void'($value$plusargs("routes=%d", table_size));
     void'($value$plusargs("commands=%d", churn_commands));
@@ -150,6 +151,12 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
     empty_table();
     progress($sformatf("%0d inserts, %0d deletes, longest update %0d cycles (%s)", inserts, deletes,
                        longest, longest_text));
+
+    // Pool 1 never fills here, so no delete drew its reserve, and once every block is released
+    // it must take the arrays of a pool fresh from reset
+    env.stop_traffic();
+    start();
+    build(wide, 54, "54-entry array in pool 1 after the churn");
     finish();
   endtask
 endclass
