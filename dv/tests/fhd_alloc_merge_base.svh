@@ -379,6 +379,7 @@ class fhd_alloc_merge_base extends fhd_route_step_base;
   // A fresh VRF with an array of the given size
   task build(output int vrf, input int size, input string what = "");
     vrf = new_vrf();
+    last_matched = 1'b1;
     for (int i = 0; i < size - 1 && last_matched; i++) grow(vrf);
     if (last_matched) grow(vrf, what);
   endtask
@@ -452,6 +453,7 @@ class fhd_alloc_merge_base extends fhd_route_step_base;
     pending_status.delete();
     pending_layout.delete();
     layout_known = 1'b1;
+    last_matched = 1'b1;
     rolled_back = 1'b0;
   endtask
 
