@@ -8,6 +8,10 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
   int command_limit = 20000;
   int churn_vrfs[$];
   route_entry recent[$];
+
+  // With +wide_roots IPv6 routes start anywhere, so root arrays reach 64 entries and a pool-1
+  // delete can draw its reserve, which the check after the churn does not allow for
+  bit wide_roots = $test$plusargs("wide_roots");
   int inserts;
   int deletes;
 
@@ -18,12 +22,14 @@ class fhd_alloc_merge_churn extends fhd_alloc_merge_base;
   endfunction
 
   // Random route, most of them below a recent one, so that arrays of every level grow and
-  // shrink and skip rows split and merge
+  // shrink and skip rows split and merge. IPv6 routes start under four /6 prefixes, which keeps
+  // every root array in pool 1 at four entries or fewer.
   function route_entry random_route();
     route_entry route;
     bit v6 = 1'($urandom_range(1));
     bit [127:0] addr = fhd_key_gen::random_addr();
     int length = v6 ? 6 + $urandom_range(42) : 4 + $urandom_range(20);
+    if (!wide_roots) addr[127:122] = 6'($urandom_range(3));
     route.vrf = 10'(churn_vrfs[$urandom_range(churn_vrfs.size()-1)]);
     if (recent.size() > 0 && $urandom_range(3) != 0) begin
       route_entry base = recent[$urandom_range(recent.size()-1)];
