@@ -112,6 +112,8 @@ A walk that reads a skip row compares the key's six bits at each level k to k + 
 
 An IPv4 walk uses levels 0 to 6, so its chains end by level 6. The lookup handles every m at every level k with k + m at most 10, whatever the family.
 
+No command writes any other skip row where a walk can reach it, but a corrupted memory word can hold one, and the free-block tag of the node pools is a skip row of zero levels. Each level therefore checks the row's level count against its own level (``skip_levels_ok`` of ``fhd_pkg``: m at least 1 and k + m at most 10) beside the key compare, and a row that fails counts as a mismatch, so the walk ends there with the best match from the levels above. Levels 0 and 10 treat any row with the type bit set in the same way. A pass count therefore never reaches past level 10, and the check is a 4-bit compare against a constant in the data cycle.
+
 Result pointer
 ~~~~~~~~~~~~~~
 
@@ -148,7 +150,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 167
    * - Level 1
-     - 5,823
+     - 6,100
      - 163
      - 2048x39
      - 3
@@ -156,31 +158,31 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 500
    * - Level 2
-     - 8,979
+     - 11,300
      - 163
      - 2048x39
-     - 5
+     - 6
      - 5
      - 1
-     - 833
+     - 1,000
    * - Level 3
-     - 19,258
-     - 163
-     - 2048x39
-     - 10
-     - 5
-     - 2
-     - 1,666
-   * - Level 4
-     - 28,657
+     - 27,200
      - 163
      - 2048x39
      - 14
      - 5
      - 2
      - 2,332
+   * - Level 4
+     - 30,600
+     - 163
+     - 2048x39
+     - 15
+     - 5
+     - 2
+     - 2,499
    * - Level 5
-     - 15,057
+     - 15,400
      - 163
      - 2048x39
      - 8
@@ -188,7 +190,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 1,333
    * - Level 6
-     - 12,665
+     - 13,000
      - 163
      - 2048x39
      - 7
@@ -196,7 +198,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 1,166
    * - Level 7
-     - 9,754
+     - 9,900
      - 227
      - 2048x39
      - 5
@@ -204,7 +206,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 833
    * - Level 8
-     - 1,834
+     - 1,900
      - 163
      - 2048x39
      - 1
@@ -212,7 +214,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 167
    * - Level 9
-     - 3,407
+     - 3,500
      - 163
      - 2048x39
      - 2
@@ -220,7 +222,7 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 333
    * - Level 10
-     - 2,481
+     - 2,550
      - 163
      - 2048x39
      - 2
@@ -228,15 +230,15 @@ The table gives the trie and result memories of the full-size build. Rows and wi
      - 1
      - 333
    * - Result
-     - 345,386
+     - 350,000
      - 20
      - 2048x39
-     - 169
+     - 171
      - 1
      - 22
-     - 28,155
+     - 28,489
 
-Every node memory takes its lookup request from the previous level's count and add in the same cycle, and that request must reach every group register of the memory. Level 4, with two groups over 14 tiles, is the widest of them. The result memory, with 22 groups over 169 tiles, takes its request from the registered pointer. None of these wires has been measured at full size, because the full-size design has not been laid out.
+Every node memory takes its lookup request from the previous level's count and add in the same cycle, and that request must reach every group register of the memory. Level 5, with two groups over 15 tiles, is the widest of them, and level 4 spreads over two groups of 14 tiles. The result memory, with 22 groups over 171 tiles, takes its request from the registered pointer. None of these wires has been measured at full size, because the full-size design has not been laid out.
 
 Slots and bank ports
 --------------------
@@ -258,6 +260,8 @@ Skip rows and canonical form
 The engine keeps the trie in canonical form after every command. A regular node other than a level-0 root holds at least one internal prefix, /48 bit or /66 bit, or at least two children. Every maximal chain of nodes that hold no prefix and one child is stored as exactly one skip row at the chain's first level, which points at the one regular node below the chain, kept in a one-row block. The rows per level therefore depend only on the route set, whatever order the routes arrived in, and you can predict the free words of every node pool from the routes alone.
 
 The walk passes a skip row as a lookup does. It compares the key's bits for the levels of the chain with the stored bits and goes on at the target on a match. It stops at the skip row when the key leaves the chain at some level j, or when the prefix of the command ends at a level j inside the chain. A delete or replace that stops there completes with NOT_FOUND, because a chain holds no prefix. An insert splits the skip row.
+
+The walk never follows a skip row that fails ``skip_levels_ok`` for its level, including any typed row at level 0 or 10, so no bank index it forms goes past level 10. The command then completes with BAD_ROW before it checks or takes a block. ``fhd_rupd_skip`` applies the same check to the row it reads for a split (the chain's target) or a merge (the emptied node's child), and a failing row ends the command with BAD_ROW before anything is taken or written. A child array that is copied is copied word for word, so a corrupted row elsewhere in that array moves with it.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +302,7 @@ The free blocks of levels 1 to 10 merge. The first and the last word of every fr
 
 A take uses the request's own list, else the bump region, else the smallest non-empty list above, found by a priority encoder over the lists' non-empty flags. A delete may then draw on the reserve. A block larger than the request is split: the request gets the head, and the tail stays one free block, tagged and pushed on the list of its size. The pool clears the tag from the first and the last word of every block it hands out (from the bump region, a list or a split) before it answers, so the route engine never writes into a block whose edge still carries a tag.
 
-A release reads the word below the block. A tag there ends a free block, whose size gives its first word, and that block is unlinked. The release then reads the word above the block, which is the first word of the next block, and unlinks it if it is free. Unlinking reads and rewrites the head words of the two list neighbours, because the memories have no write mask. The merged block is tagged and pushed on the list of its size. A block that ends at the bump pointer lowers the bump pointer instead, together with a free block below it, and a block at the pool's first word has no lower neighbour. A release makes at most 15 accesses and a take at most 7, each in one of the pool's update cycles.
+A release reads the word below the block. A tag there ends a free block, whose size gives its first word, and that block is unlinked. The release then reads the word above the block, which is the first word of the next block, and unlinks it if it is free. A block that ends at the pool's last row has no block above it and makes no read there, because the rows past the pool hold power-up contents. Unlinking reads and rewrites the head words of the two list neighbours, because the memories have no write mask. The merged block is tagged and pushed on the list of its size. A block that ends at the bump pointer lowers the bump pointer instead, together with a free block below it, and a block at the pool's first word has no lower neighbour. A release makes at most 15 accesses and a take at most 7, each in one of the pool's update cycles.
 
 No free block ever touches another free block or ends at the bump pointer, and no row written for a lookup carries a tag. The unused words of a block shorter than its class can still hold old tags, but only the first and last words of a block are ever read as a neighbour, and those are cleared when the block is handed out.
 
@@ -310,7 +314,7 @@ Level 0 holds one-word roots, and a result word is a 20-bit next hop in which ev
 Reserve
 ^^^^^^^
 
-Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset. A node pool clears the tag from the first and last word of every reserve block right after reset, while the reset sweep runs, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k, the block it unlinks in the same pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released and merges like any other block.
+Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset. A node pool clears the tag from the first and last word of every reserve block once the reset sweep releases the node memories' update cycles, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k, the block it unlinks in the same pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released and merges like any other block.
 
 Atomic pool operations and the room gate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
