@@ -49,9 +49,9 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - Met: 86.32 bits per route at the declared sizes with skip rows, and the block loads the full rated table in prefix order with no refusal (``make capacity``).
    * - A random-order bulk load leaves many blocks stranded on the small size-class lists, about 70,000 result words.
      - Medium
-     - Not fixed, because merging free blocks needs per-word tags or relocation. Stranding is measured and reported.
-     - The capacity test (``make capacity``), outside CI
-     - No refusal at 2 percent scale. At full scale with the skip-row sizes the random-order load of 90 percent refuses inserts (listed in the README's known issues)
+     - Free blocks of the node pools merge on release. The result pool does not strand enough to refuse (see the result-pool finding below).
+     - The capacity replay (``make capacity CAPACITY_ARGS=+replay``) and ``make capacity`` at full scale, outside CI
+     - Replay: no refusal at the declared sizes in the random-order load and its churn. The block has not run the full-scale loads with merging (listed in the README's known issues)
    * - At 85 percent ACL occupancy the eight IPv4 tuples hold 8,704 rules, more than a 13-bit rule ID can name.
      - Medium
      - 14-bit rule ID and 183-bit slots.
@@ -91,7 +91,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - Medium
      - The rated capacity is stated for the documented mix loaded in prefix order. Random-order and churn loads at 90 percent are measured, and a refusal is listed. No merging is added.
      - ``make capacity`` (random-order and churn phases print the figure, stranded words and refusals), outside CI
-     - Measured, not fixed. Prefix order at full scale: no refusal. Random order at 90 percent: 11,758 of 294,912 inserts refused, and 17,306 of 32,768 inserts in the churn after it, every one from stranded words (listed in the README's known issues)
+     - Fixed by merging free blocks (the findings below), with the pools resized from the replay. Replay at the declared sizes: no refusal in the prefix-order load, the random-order load or its churn, on table seeds 1 to 3. Before merging the block refused 11,758 of 294,912 inserts in random order and 17,306 of 32,768 in churn. The block has not rerun these loads at full scale
    * - The result pool's only free block is of class 127. An insert takes a one-entry result block, splitting the 127, and then fails at level 8. It completes NO_SPACE with the tables unchanged, but the 127-word run is gone and a later 126-to-127 insert is refused.
      - Low
      - An insert asks the allocator whether every pool can supply its block before it takes or splits anything.
@@ -141,19 +141,29 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Only the node pools of levels 1 to 10, whose rows have room, tag their free blocks and merge. The result pool keeps its singly linked class lists and does not merge, unless the replay of the capacity load extended to churn shows it refusing.
      - The capacity replay extended to churn with refusals by pool, and ``make capacity`` at full scale, both outside CI
-     - Not run with this allocator. The result pool does not merge.
+     - Replay run: at the declared sizes the result pool refuses nothing in the load or the churn, so it does not merge. With unbounded pools, merging would lower the churn peak by about 171 Kbit, less than the 345 Kbit that a marker bit per result row costs. ``make capacity`` at full scale not run with this allocator.
    * - A release of block A reads the free block B above it. Before its writes, an insert in the same pool pops B, copies its array into B and publishes. The release then writes a merged tag over B's last word and lists the merged block, so a live row is overwritten and the words are handed out twice. The same happens at the bump pointer.
      - High
      - Each pool runs one operation at a time (a release, a take or a check) with all its reads and writes. A pool that grants an insert's check is held, and starts no release until the insert's take there or its refusal. Pools run in parallel.
      - The ownership and marker assertions of ``fhd_alloc_chk`` in every test, the allocator bench of ``dv/unit/rupd`` (releases and takes of one pool meeting under random bank grants), ``make formal`` (fhd_alloc_own, fhd_alloc_own_node)
-     - Pass in the allocator bench (seeds 1 to 3, about 173,000 checks each, with merges below, above and both, bump lowerings and inner unlinks) and in the top-level route tests. fhd_alloc_own passes to depth 12 and fhd_alloc_own_node to depth 20, which does not yet reach a merging release. Directed tests of this sequence are not written yet.
+     - Pass in the allocator bench (seeds 1 to 3, about 173,000 checks each, with merges below, above and both, bump lowerings and inner unlinks), in the top-level route tests and in ``alloc_merge_race`` (a release and an insert's take in one pool at spacings of 0 to 125 cycles, with a free neighbour above and at the bump pointer; the ports cannot show that a take landed inside the release's accesses). fhd_alloc_own passes to depth 12 and fhd_alloc_own_node to depth 20, which does not yet reach a merging release.
    * - A class-10 block holds a 9-entry array, and its unused last word still carries an old free tag of size one. Releasing the block above reads it as a free one-word block, unlinks it with stale links and lists it, so live rows are overwritten and one word belongs to a live block and to a free block. A reset leaves such tags in reserve blocks too.
      - High
      - The tag is cleared from the first and the last word of every block handed out, every reserve block carved at reset and every block that refills the reserve. A tag in the word below then proves that the block below is free.
      - The marker assertions of ``fhd_alloc_chk``, the allocator bench of ``dv/unit/rupd`` (memory planted with stale tags, a reset in mid-churn), ``make formal`` (fhd_alloc_own_node, with memory words that start with any contents)
-     - Pass in the allocator bench (seeds 1 to 3) and in the top-level route tests. Directed tests of this sequence are not written yet.
+     - Pass in the allocator bench (seeds 1 to 3), in the top-level route tests, in ``alloc_merge_stale`` (a block shorter than its class between two releases) and in ``alloc_merge_reset`` (a reset in mid-release, then churn and releases beside the reserve).
    * - A bulk load frees one result array per insert, and each release can take over 60 cycles of a busy bank, so releases fall behind, the deferred-free queue fills, and an insert waiting for a release waits behind up to 32 of them, about 2,600 to 3,800 cycles for a 127-entry array.
      - Medium
      - A command starts only when no pool has more than two releases due and not done, and its publishing write still waits for room in every pool's deferred-free queue. Each pool has a queue of its own, so releases of different pools do not wait for each other.
      - ``route_latency`` and ``route_wide_array`` (update time at full lookup load), ``make capacity`` (update time in the load and in churn, the 127-entry arrays at levels 7 and 10 with releases pending), outside CI
      - ``route_latency``: 1,000 updates at full lookup load, mean 123 and max 668 cycles. ``route_wide_array``: max 1,585 cycles. ``make capacity`` not run with this allocator.
+   * - A drawn reserve block of class 18 ends at the pool's last row. Its release reads the word past the pool, which the memory maps to another row or which holds power-up contents in the rows that tiling adds, and merges it as a free block: a later take is granted words outside the pool and the same words twice.
+     - High
+     - A block that ends at the pool's last row makes no read above it. Every allocator access is asserted to stay inside its pool.
+     - ``a_mem_in_pool`` and the marker assertions of ``fhd_alloc_chk`` in every test; the sequence as a directed case in the allocator bench with a bank model that wraps addresses
+     - Fixed. The directed case failed before the fix (a take granted base 512 in a 512-row pool) and passed after it in a copy of the bench. The committed bench keeps a bank model that does not wrap, so no committed test shows this case
+   * - A reserve block drawn by a delete lies above the bump pointer. On its release the word below it is in the bump region, never written or holding a stale tag left when the bump pointer was lowered, and about one random word in 32 looks like a free tag.
+     - High
+     - A block that lies above the bump pointer makes no read below it.
+     - The marker assertions of ``fhd_alloc_chk`` in every test
+     - Fixed. No test reaches a release of a drawn reserve block above an unwritten or stale word

@@ -30,7 +30,8 @@ Figurehead-FIB (`fhd_top`) is a route and ACL lookup engine for a provider-edge 
 - Slot arbiter: `key_ready` low one cycle in six, and every memory's sixth cycle reserved for updates.
 - Every command on a 64-bit AXI4-Stream, with completions on a second stream: route insert, replace and delete with copy-on-write into fresh blocks, one publishing write per command and a 48-cycle publication fence; host-route insert, replace and delete; ACL rule insert and delete by tuple, masked key and range references; tuple-mask writes with the IPv6 partner rules; range-checker writes; NOP; every refusal status.
 - Cuckoo inserts with a breadth-first search over at most 128 buckets and moves of at most 32 steps, copy before clear, stash spill and refill on delete.
-- Size-class allocator with bump pointers, split on fallback, a 64-cycle deferred-free queue timed from the publishing write, a publishing write held until that queue has room for every block one command can unlink, a delete reserve per size class refilled from the block the delete unlinked, an allocation check of every pool before an insert takes a block, and a retry before NO_SPACE.
+- One allocator per pool, working side by side. In the node pools of levels 1 to 10, free blocks carry a tag in their first and last word and sit on doubly linked lists by size range, and a released block merges with free neighbours above and below and lowers the bump pointer when it ends there. Level 0 and the result pool keep singly linked class lists. Every pool has bump allocation, splitting of a larger free block, a 64-cycle deferred-free queue timed from the publishing write, a delete reserve per size class refilled from the block the delete unlinked, and a check and take that are one operation. A command starts only when no pool has more than two releases due, and a publishing write waits for queue room.
+- A skip row whose level count would pass level 10 ends a lookup as a miss at that level, and a route command that meets one completes BAD_ROW with the tables unchanged.
 - AXI4-Lite registers: identification, control, status, interrupts, lookup and command counters, occupancy, free words per pool, longest update time. The C header is `sw/fhd_regs.h`.
 - Reset sweep of the root table, host table and ACL memories while `key_ready` and `s_cmd_tready` stay low.
 
@@ -69,30 +70,30 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Route update time at full lookup load | mean 400, max 2,000 cycles | mean 123, max 674 over 1,000 updates | `make test` (route_latency) |
 | Update of a full 127-entry level-7 result array | 2,000 cycles | 1,591 cycles | `make test` (route_wide_array) |
 | Update of a full 127-entry level-10 result array | 2,000 cycles | 1,604 cycles | `make test` (route_corners) |
-| ACL slot occupancy at the first stash spill, 8 IPv4 tuples | 85% | 87.3% (86.3% lowest over seeds 1 to 3 of the unit fill) | `make test` (acl_occupancy; dv/unit/aupd) |
-| ACL slot occupancy at the first stash spill, 4 IPv6 tuples | 85% | 86.8% (86.6% lowest over seeds 1 to 3 of the unit fill) | `make test` (acl_occupancy; dv/unit/aupd) |
+| ACL slot occupancy at the first stash spill, 8 IPv4 tuples | 85% | 87.3% (85.7% lowest over seeds 1 to 3 of the unit fill) | `make test` (acl_occupancy; dv/unit/aupd) |
+| ACL slot occupancy at the first stash spill, 4 IPv6 tuples | 85% | 86.8% (86.5% lowest over seeds 1 to 3 of the unit fill) | `make test` (acl_occupancy; dv/unit/aupd) |
 | Host routes loaded before the first TABLE_FULL | 32,768 | 32,768 with no refusal | `make test` (dv/unit/aupd, seed 1) |
-| Node and result SRAM bits per route at 90% of rated capacity | 96 | 86.32 at the declared sizes (25,455,945 bits), from the canonical trie of the rated table loaded in prefix order; 125.67 padded to ASAP7 tiles (37,060,608 bits) | `make capacity CAPACITY_TESTS=capacity_full CAPACITY_ARGS=+model_only` (figure block) |
+| Node and result SRAM bits per route at 90% of rated capacity | 96 | 94.14 at the declared sizes (27,763,774 bits); 134.33 padded to ASAP7 tiles (39,616,512 bits). The canonical trie of the rated table in prefix order needs 82.88 | `make capacity CAPACITY_TESTS=capacity_full CAPACITY_ARGS=+model_only` (figure block) |
 | Host table bits per host route | | 198.75 (6,512,640 bits over 32,768 routes) | the same figure block |
 | Node and result words in use against the canonical trie of the loaded routes | equal | equal in all 12 pools with no refusal, at 2 percent of the rated table loaded in prefix order (capacity_full) and loaded in random order at 90 percent and churned (capacity_churn) | `make capacity CAPACITY_SCALE=2` |
-| Full rated table in prefix order, 327,680 routes | no refusal | no refusal: all 262,144 IPv4 and 65,536 IPv6 routes stored, words in use equal to the canonical trie in all 12 pools, 2,000 spot lookups checked against the model, 7,129,649 checks passed. Bulk load without lookup traffic, mean 205.7 and max 856 execution cycles per command, 9,316 s of simulation | `make capacity` (capacity_full) |
-| Random-order load of 90 percent of the rated table (294,912 inserts) | no refusal is required, refusals are reported | 11,758 refused (4.0 percent), the first at insert 116,884, 283,154 routes stored. Every refusal came from stranded words (free words on smaller size lists): pool 4 7,769, pool 3 1,912, pool 2 1,576, pool 6 319, pool 1 182 | `make capacity` (capacity_churn), breakdown by `make capacity CAPACITY_TESTS=capacity_churn CAPACITY_ARGS=+replay` |
-| Churn after that load: 32,768 delete and insert pairs at full lookup load | refusals are reported | 17,306 of the 32,768 inserts refused, 265,848 routes stored at the end. Update time mean 201.9, max 649 cycles over 65,536 commands, 2,000 spot lookups checked after it | `make capacity` (capacity_churn) |
+| Full rated table in prefix order, 327,680 routes | no refusal | Replay of the merging allocator at the declared sizes: no refusal. The block itself, with the allocator before merging and the earlier sizes: no refusal, 262,144 IPv4 and 65,536 IPv6 routes stored, words in use equal to the canonical trie in all 12 pools, 2,000 spot lookups checked against the model, 7,129,649 checks passed. Bulk load without lookup traffic, mean 205.7 and max 856 execution cycles per command, 9,316 s of simulation | `make capacity CAPACITY_TESTS=capacity_full CAPACITY_ARGS=+replay`; the block: `make capacity` (capacity_full) |
+| Random-order load of 90 percent of the rated table (294,912 inserts) | no refusal | Replay of the merging allocator at the declared sizes: no refusal on table seeds 1, 2 and 3 (at the earlier sizes it refused 1,030). The block itself has not run it at full scale with merging; before merging it refused 11,758 | `make capacity CAPACITY_TESTS=capacity_churn CAPACITY_ARGS=+replay` |
+| Churn after that load: 32,768 delete and insert pairs at full lookup load | no refusal | Replay of the merging allocator at the declared sizes: no refusal on table seeds 1, 2 and 3. The block itself has not run it at full scale with merging; before merging it refused 17,306 of the 32,768 inserts (update time mean 201.9, max 649 cycles) | `make capacity CAPACITY_TESTS=capacity_churn CAPACITY_ARGS=+replay` |
 | Skip row split and merge time at full lookup load | within the update limits | inserts that split a skip row mean 111.7, max 168 cycles (692); deletes that merged a chain mean 95.7, max 135 cycles (271); all 16,384 updates mean 229.4, max 624, at 25 percent of the rated table in random order with 8,192 churn pairs and no refusal | `make capacity CAPACITY_SCALE=25 CAPACITY_TESTS=capacity_churn` |
 | Line and branch coverage of the RTL | 90% each | line 99.6% (473 of 475), branch 99.3% (667 of 672), every cover point bin hit (cg_skip 17 of 17 included) | `make coverage` |
 | Formal proofs | | 7 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68; 3 deeper jobs outside CI (see below) | `make formal` |
 | RTL mutants | every row killed or waived, at most two waived | 32 of 32 killed, none waived, in one pass of 1,969 s within the CI run below | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught (`early_publish` and `short_fence` by publish_fence, the latter by the floor check; `short_copy` and `early_reuse` by result_order) | `make planted` |
 | CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 32 min 49 s on 8 cores, in four lanes, beside one deeper proof: 63 top-level and unit runs, 7 proofs, 32 mutants. The lanes took 1,085 s (lint, elab, formal), 1,728 s (test), 1,835 s (coverage) and 1,969 s (mutants) | `bash .ci/run` |
-| Cells after synthesis of the reduced-size build, including SRAM macros | | 343,207, of which 40 macros; fhd_aupd 89,119, fhd_alloc 63,426, fhd_rupd 58,439, fhd_trie 46,216, fhd_acl 44,957, fhd_key 16,424, fhd_ctl 12,811, fhd_res 8,475 | `make pnr-synth` |
-| Worst setup slack at the slow corner, 360 MHz, after synthesis and before placement, data pins, reduced-size build | 0 or more | +1,140 ps, total negative slack 0 | `make pnr-synth` |
-| Worst setup slack at the slow corner, 360 MHz, after full-size synthesis and before placement, data pins | 0 or more | +1,133 ps, total negative slack 0 | `make synth` |
-| Cells after full-size synthesis, including SRAM macros | | 800,796, of which 619 macros (555 fakeram7_2048x39, 64 fakeram7_256x256). By unit: fhd_acl 330,982, fhd_aupd 191,803, fhd_alloc 64,160, fhd_key 61,115, fhd_rupd 58,598, fhd_trie 58,426, fhd_res 19,617, fhd_ctl 12,730. The ten largest modules without their kept submodules: fhd_acl_stash 241,160, fhd_alloc 54,964, fhd_aupd_rows 50,458, fhd_aupd_stash_scan 49,027, fhd_aupd_free_map 30,200, fhd_acl_match 28,228, fhd_aupd_search 25,953, fhd_rupd 24,369, fhd_key_cfg 19,302, fhd_aupd 16,438 | `make synth` |
+| Cells after synthesis of the reduced-size build, including SRAM macros | | 343,207, of which 40 macros; fhd_aupd 89,119, fhd_alloc 63,426, fhd_rupd 58,439, fhd_trie 46,216, fhd_acl 44,957, fhd_key 16,424, fhd_ctl 12,811, fhd_res 8,475 | `make pnr-synth` |, on the RTL before the merging allocator, the stash read port and the skip-row bound
+| Worst setup slack at the slow corner, 360 MHz, after synthesis and before placement, data pins, reduced-size build | 0 or more | +1,140 ps, total negative slack 0, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make pnr-synth` |
+| Worst setup slack at the slow corner, 360 MHz, after full-size synthesis and before placement, data pins | 0 or more | +1,133 ps, total negative slack 0, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make synth` |
+| Cells after full-size synthesis, including SRAM macros | | 800,796, of which 619 macros (555 fakeram7_2048x39, 64 fakeram7_256x256). By unit: fhd_acl 330,982, fhd_aupd 191,803, fhd_alloc 64,160, fhd_key 61,115, fhd_rupd 58,598, fhd_trie 58,426, fhd_res 19,617, fhd_ctl 12,730. The ten largest modules without their kept submodules: fhd_acl_stash 241,160, fhd_alloc 54,964, fhd_aupd_rows 50,458, fhd_aupd_stash_scan 49,027, fhd_aupd_free_map 30,200, fhd_acl_match 28,228, fhd_aupd_search 25,953, fhd_rupd 24,369, fhd_key_cfg 19,302, fhd_aupd 16,438 | `make synth` |, on the RTL before the merging allocator, the stash read port and the skip-row bound
 | Run time and peak memory of full-size synthesis | | 2 h 1 min wall on a machine shared with other work (about 3,380 s of CPU), peak 3.0 GB | `make synth` |
 | Layout at 360 MHz, both corners | every net routed, no DRC, no negative slack | not passed (see known issues) | `make pnr FHD_UNIT=...` |
-| Gate-level top-level test of the whole reduced netlist | passes | smoke 1 passes (5,225 checks) and random 1 passes (196,771 checks: 92,338 lookups and 2,000 commands), every unit in gates, in Verilator with one library per netlist block | `make gate` |
+| Gate-level top-level test of the whole reduced netlist | passes | smoke 1 passes (5,225 checks) and random 1 passes (196,771 checks: 92,338 lookups and 2,000 commands), every unit in gates, in Verilator with one library per netlist block, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make gate` |
 | Gate-level top-level test with one unit's netlist | passes | random 1 passes (209,631 checks) with the netlist of fhd_res, fhd_ctl or fhd_key in place of its RTL, on RTL before skip rows in the update engine | `make gate FHD_UNIT=res`, `ctl`, `key` |
-| Gate-level reset from unknown state, whole reduced netlist | every control output known after reset | passes: every control output low in reset and known in each of 3,000 cycles after it, `key_ready` up 2,047 cycles after reset | `make gate` (reset, Icarus) |
+| Gate-level reset from unknown state, whole reduced netlist | every control output known after reset | passes: every control output low in reset and known in each of 3,000 cycles after it, `key_ready` up 2,047 cycles after reset, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make gate` (reset, Icarus) |
 
 The formal jobs are these. Times are wall clock of single runs on a loaded machine.
 
@@ -122,8 +123,10 @@ Each property is also a concurrent assertion in the bound checkers (`rtl/chk/`),
 
 Each line is a failing check, a missed target, or a part not yet built.
 
-- Route capacity under random order and churn: size classes never merge, so a random-order load strands free words on the lists of small classes. Loading 90 percent of the rated table in random order refuses 11,758 of 294,912 inserts from insert 116,884 on, and the churn after it refuses 17,306 of its 32,768 inserts. In the load, every refusing pool still held more free words than the block it needed (pool 4 had 8,305 free words at the first refusal, all but 5 on the lists). The rating holds only for the documented mix loaded in prefix order, as the design guide states. No merging or relocation is built (`make capacity`, capacity_churn).
-- The refusal breakdown by pool comes from the testbench's replay of the load (`CAPACITY_ARGS=+replay`), which runs one command at a time and releases unlinked blocks before the next. Its count and first refusal matched the block exactly at full scale, at `CAPACITY_SCALE=2` and at the reduced size, but it does not cover the churn phase, and its verdict of no block of a class rests on the testbench's copy of the free lists, which assumes that a split returns its tail largest piece first, an order the specification does not state.
+- Route capacity with the merging allocator is shown only by the testbench's replay of the capacity loads (`CAPACITY_ARGS=+replay`), which follows the specified allocation order, split and merging at word level: at the declared sizes it refuses nothing in the prefix-order load of the whole rated table, the 90 percent random-order load and the churn after it, on table seeds 1, 2 and 3. The block itself has not run `make capacity` at full scale since merging was built, so no block figure exists for those loads, their update times at full lookup load, or the 127-entry arrays at levels 7 and 10 with releases pending. The replay runs one command at a time and finishes every release before the next command, while the block releases 64 cycles after publishing with several commands in flight, so the replay is optimistic and the declared sizes hold no margin for that difference. Its churn draws its own pairs by the test's rule, so it is not the block's exact sequence.
+- Allocator area: fhd_alloc is 80,339 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which a unit must be split for layout and over the 63,426 of the allocator before merging. Every node pool's allocator is about 7,000 cells of flop list heads, reserve addresses and port multiplexers. Sharing one merging engine among several pools was not tried.
+- Allocator timing: the unit wrapper of fhd_alloc misses 360 MHz at the slow corner after synthesis by 15 ps (total negative slack -21 ps, data pins) on a path from the route engine's size class through a node pool's address selection to its memory request, with 833 ps of port delay on each side (`make pnr-synth FHD_UNIT=alloc`). The whole reduced and full-size builds have not been synthesized since the change.
+- A delete that draws a reserve block in a pool other than the one of the array it copies (a skip row merge that copies a surviving node into a fresh one-row block) marks no block for the refill, so that reserve class stays empty. `fhd_alloc_chk` asserts that a refill finds its class empty, and no test has reached this case.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
 - Layout (`make pnr FHD_UNIT=...`) has not passed after three attempts on fhd_res and two on fhd_ctl. The latest fhd_res run, with a floorplan sized around its macros (206 by 184 um), stopped in clock tree synthesis: the clock reaches the host table tiles about 290 ps after the flip-flops that drive their request pins at both corners, and hold repair reached its buffer limit after 3,104 buffers with 1,582 endpoints still failing hold (worst -146.0 ps), all at the tiles' data, address and enable pins. The best figures remain those of the earlier runs on their global-route databases (fhd_res setup +519.1 ps at WC and +914.2 ps at BC, hold +26.8 and +0.1 ps; fhd_ctl setup +774.0 and +932.5 ps, hold +54.2 and +32.8 ps), whose detailed routing did not finish before the machine ran out of memory, so there are no routed slack, DRC or unrouted-net figures. The port delays now follow the clock latency of each port's own capturing or launching register, and no run has measured them after clock tree synthesis. The router's memory is attributed, from the logs of those runs and not from a finished route, to the die area set by the macros in fhd_res (282 um square at 35 percent utilization, 4.9 million power vias) and to the crowded pin edge of fhd_ctl (71 percent of the pin slots).
 - Layout not attempted: fhd_key (its floorplan is in `syn/config.mk`) and the units past 40,000 cells at reduced size. Split by submodule, fhd_alloc's own logic (52,326 cells) and fhd_aupd's row store (41,588 cells) would still be past 40,000, and no submodule wrappers exist. These counts come from RTL before the skip-row update engine.
@@ -137,8 +140,8 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Result order: with the route fence forced open, the review's sequences (a node, host or ACL write followed by a /0 replace) are not caught, because their two writes meet the lookup offsets exactly and no lookup straddles them. Only a range-checker write ahead of the replace shows that fault (publish_fence). The host and ACL engine's fence cannot be seen at the ports at all, because its memories are read before every route memory, so it rests on `fhd_ctl_chk` and the `fhd_ctl_order` proof.
 - The deferred-free queue's room gate is tested in the allocator unit bench and proved by `fhd_alloc_defer_room`. A top-level test cannot fill the queue, because deletes publish at most twice per 64 cycles, so defer_stress shows only balanced pools.
 - An ACL insert or delete among stash rules that collide in both buckets confirms them one per cycle with a single key comparator, so it takes up to about 64 cycles longer.
-- Area: the stash (`fhd_acl_stash`, 241,160 cells at full size) is 30 percent of the block. `fhd_aupd_stash_scan` keeps a 64-to-1 whole-rule multiplexer (49,027 cells at full size), because reading the entry inside the stash needs a new port on `fhd_stash_if`. `fhd_alloc` keeps its list heads and reserve addresses in flops with wide pool and class multiplexers (54,964 cells at full size); a register file was not tried.
-- The ACL occupancy margin is thin: the lowest first-spill figures over seeds 1 to 3 of the unit fill are 86.3 percent for IPv4 and 86.6 percent for IPv6.
+- Area: the stash (`fhd_acl_stash`, 241,160 cells at full size before its read port) is 30 percent of the block. The update engine now reads a stash entry through a read port inside the stash (a one-hot AND-OR select), which took the stash search of `fhd_aupd_stash_scan` from 50,388 to 8,755 cells at full size (synthesized alone through its wrapper); the stash itself has not been synthesized at full size since, and at reduced size it grew by 5,327 cells. `fhd_alloc` keeps its list heads and reserve addresses in flops (see the allocator area above).
+- The ACL occupancy margin is thin: the lowest first-spill figures over seeds 1 to 3 of the unit fill are 85.7 percent for IPv4 and 86.5 percent for IPv6.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - Seed coverage: beyond the seeds of `make test`, the randomized tests ran on seeds 11 to 29 for the short ones, six seeds for the long ones and two for capacity_small (186 runs, no failure). result_order and cuckoo_full make the same checks on every seed, because their seeds change only addresses.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows, not a host table of 32,768 routes, and the pool-8 fill of soak_refusals runs without lookup traffic.
