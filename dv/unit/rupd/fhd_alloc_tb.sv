@@ -67,6 +67,11 @@ module fhd_alloc_tb
   // Bank model: each pool's update cycle comes once in six, and is sometimes taken by the route
   // engine's own accesses. Read data returns after the bank's latency.
   logic [ALLOC_WORD_W-1:0] memory[POOLS][MEMORY_ROWS];
+
+  // Wrap an address past the pool onto its rows, as a memory keeps only its low address bits
+  function automatic int unsigned bank_row(input int unsigned pool, input int unsigned address);
+    return address % ((pool == 0 || pool == POOL_RESULT) ? MEMORY_ROWS : TB_POOL_ROWS[pool]);
+  endfunction
   logic [POOLS-1:0][LAT_RESULT-1:0] read_pending;
   logic [ALLOC_WORD_W-1:0] read_data[POOLS][LAT_RESULT];
 
@@ -103,10 +108,10 @@ module fhd_alloc_tb
         end
         if (link.mem_req[pool] && link.mem_ack[pool]) begin
           if (link.mem_we[pool]) begin
-            memory[pool][link.mem_addr[pool]] <= link.mem_wdata[pool];
+            memory[pool][bank_row(pool, 32'(link.mem_addr[pool]))] <= link.mem_wdata[pool];
           end else begin
             read_pending[pool][latency-1] <= 1'b1;
-            read_data[pool][latency-1] <= memory[pool][link.mem_addr[pool]];
+            read_data[pool][latency-1] <= memory[pool][bank_row(pool, 32'(link.mem_addr[pool]))];
           end
         end
       end
@@ -364,7 +369,8 @@ module fhd_alloc_tb
     refill = 1'b0;
     new_class = 0;
     if (old_block.size_class != 0) begin
-      new_class = old_block.size_class - 1;
+      // shrink within the class now and then, as a delete from a large array does
+      new_class = ($urandom_range(3) == 0) ? old_block.size_class : old_block.size_class - 1;
       request(BLOCK_TAKE, pool, new_class, 0, use_reserve, 1'b0, 0, granted, from_reserve,
               grant_base);
       check(granted || !use_reserve, $sformatf("delete take in pool %0d class %0d refused", pool,
