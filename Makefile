@@ -26,12 +26,28 @@ lint:
 	slang -f rtl/fhd.f $(CHK_FILES) --top fhd_top -Werror --allow-dup-initial-drivers
 	@echo "lint: passed"
 
-# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
+# Elaborate each shipped build in its own Yosys process, side by side, and reject latches,
+# loops, undriven and multiply driven nets
+ELAB_BUILDS := full reduced
+ELAB_JOBS ?= 2
+
 elab:
-	@mkdir -p $(BUILD)/elab
 	@test -n "$(FLOW_HOME)" || { echo "elab: FLOW_HOME is not set"; exit 1; }
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@$(MAKE) --no-print-directory -k -j $(ELAB_JOBS) $(addprefix elab-,$(ELAB_BUILDS))
 	@echo "elab: passed"
+
+elab-full: ELAB_ARGS :=
+elab-reduced: ELAB_ARGS := -D FHD_REDUCED
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $* build of fhd_top, log $(BUILD)/elab/$*.log"
+	@start=$$(date +%s); \
+	if FHD_ELAB_TOP=fhd_top FHD_ELAB_ARGS="$(ELAB_ARGS)" yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl; then \
+	  echo "elab: $* passed in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  echo "elab: $* FAILED in $$(( $$(date +%s) - start )) s"; exit 1; \
+	fi
 
 # Build the top-level testbench
 tb: $(BUILD)/tb/Vfhd_tb
