@@ -353,9 +353,17 @@ class Runner:
         self.jobs, self.timeout, self.started = args.jobs, args.timeout, time.time()
         real = shutil.which("verilator")
         wrapper = self.work / "bin/verilator"
+        if real is None or Path(real).resolve() == wrapper.resolve():
+            sys.exit("mutants: no verilator on PATH")
         wrapper.parent.mkdir(parents=True, exist_ok=True)
-        wrapper.write_text('#!/bin/sh\nexec %s %s verilate %s "$@"\n' % (sys.executable, Path(__file__).resolve(), real))
-        wrapper.chmod(0o755)
+
+        # Replace the wrapper in one step, because another run may be using it
+        text = '#!/bin/sh\nexec %s %s verilate %s "$@"\n' % (sys.executable, Path(__file__).resolve(), real)
+        if not wrapper.exists() or wrapper.read_text() != text:
+            temporary = wrapper.with_name("verilator.%d" % os.getpid())
+            temporary.write_text(text)
+            temporary.chmod(0o755)
+            os.replace(temporary, wrapper)
         self.path = {False: "%s:%s" % (wrapper.parent, os.environ["PATH"])}
         self.path[True] = "%s:%s" % (ROOT / "dv/coverage/bin", self.path[False])
         self.tests = {}
@@ -364,8 +372,8 @@ class Runner:
             if fields and not fields[0].startswith("#"):
                 self.tests.setdefault(" ".join(fields[:2]), fields[2:])
 
-    def say(self, text):
-        print("%s (%.0f s)" % (text, time.time() - self.started), flush=True)
+    def say(self, text, why=""):
+        print("%s%s (%.0f s)" % (text, ", " + why if why else "", time.time() - self.started), flush=True)
 
     # Build through the wrapper, and through the coverage wrapper in front of it where the
     # unchanged build collects coverage
@@ -473,7 +481,7 @@ class Runner:
         start, coverage = time.time(), how == "coverage"
         copy, result, why = self.prepare(dict(id=name, test=bench), max(2, self.jobs), None, coverage)
         ready.write_text("%d %s\n" % (copy is None, how))
-        self.say("mutants: unchanged %s %s in %.0f s %s" % (bench, "built" if copy else result, time.time() - start, why))
+        self.say("mutants: unchanged %s %s in %.0f s" % (bench, "built" if copy else result, time.time() - start), why)
         return copy is not None, coverage
 
     def row(self, row, built, coverage):
@@ -485,9 +493,9 @@ class Runner:
             if copy:
                 outcome["result"], outcome["why"], outcome["run"] = self.test(row, copy, coverage)
                 shutil.rmtree(copy / "build", ignore_errors=True)
-        self.say("mutant %s %s %s:%s %s (build %.0f s, run %.0f s) %s" % (
-            row["id"], outcome["result"], row["file"], row["line"], row["test"], outcome["build"], outcome["run"],
-            outcome["why"]))
+        self.say("mutant %s %s %s:%s %s, build %.0f s, run %.0f s" % (
+            row["id"], outcome["result"], row["file"], row["line"], row["test"], outcome["build"], outcome["run"]),
+            outcome["why"])
         return outcome
 
     def check(self, bench, test, built, coverage):
@@ -496,8 +504,8 @@ class Runner:
             return False
         copy = self.work / ("base_" + bench.replace("unit/", ""))
         result, why, seconds = self.test(dict(test=test), copy, coverage)
-        self.say("mutants: unchanged %s %s in %.0f s %s" % (test, "passed" if result == "survived" else result,
-                                                           seconds, why))
+        self.say("mutants: unchanged %s %s in %.0f s" % (test, "passed" if result == "survived" else result,
+                                                        seconds), why)
         return result == "survived"
 
 
