@@ -71,8 +71,10 @@ clean:
 # when a row does not build, its line is gone, or it is neither killed nor waived.
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
 
+MUTANT_ARGS ?=
+
 mutants:
-	scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS)
+	scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
 
 # Prove the SymbiYosys properties at small sizes; anything but PASS fails. Jobs whose name ends
 # in _long run deeper bounds than CI has time for, and only through make formal-long.

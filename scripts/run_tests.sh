@@ -94,9 +94,25 @@ fi
 # the top level, so they start first.
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
+  [ "$unit" = rupd ] && [ -n "${FHD_RUPD_BUILD:-}" ] && continue
   launch "unit_$unit" "$log_dir/unit_$unit.log" \
     timeout 2400 make -s -C "$dir" run BUILD="$(realpath -m "$build")/unit_$unit" JOBS=2
 done
+
+# Run the route update bench from the build in FHD_RUPD_BUILD once it is ready. CI builds
+# that bench once, with coverage collection, for this suite, its coverage rerun and the
+# mutants. Its coverage data goes to the coverage folder, or else beside its log.
+if [ -n "${FHD_RUPD_BUILD:-}" ]; then
+  launch unit_rupd "$log_dir/unit_rupd.log" bash -c '
+    echo "unit_rupd: waiting for the shared build in $1"
+    while [ ! -f "$1/ready" ]; do sleep 10; done
+    read -r status kind < "$1/ready"
+    [ "$status" = 0 ] || { echo "FAIL: the shared route update build failed, log $1/log"; exit 1; }
+    echo "unit_rupd: shared build ready ($kind)"
+    FHD_COVERAGE_DIR=${FHD_COVERAGE_DIR:-$2} timeout 2400 make -s -C dv/unit/rupd run-built \
+      BUILD="$1/build" LOGS="$2"' \
+    _ "$FHD_RUPD_BUILD" "$(realpath -m "$build")/unit_rupd"
+fi
 
 # Wait for the top-level testbench, and run no top-level test without it
 if [ $# -gt 0 ]; then

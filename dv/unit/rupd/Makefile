@@ -6,6 +6,7 @@ SEED ?= 1
 COMMANDS ?= 3000
 OPERATIONS ?= 20000
 JOBS ?= 2
+LOGS ?= $(BUILD)
 
 SHELL := /bin/bash
 
@@ -49,15 +50,20 @@ VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -O2 --output-split 4000
 
 RUN_FLAGS := +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: run build clean
+.PHONY: run run-built build clean
 
-# Run both benches, then add up their closing lines
 run: build
+	@$(MAKE) -s --no-print-directory run-built
+
+# Run both benches of a finished build, then add up their closing lines. CI builds this bench
+# once and runs it from several targets, each with its own LOGS folder.
+run-built:
+	@mkdir -p $(LOGS)
 	@echo "rupd unit: route commands into full, small and tight pools, seed $(SEED)"
-	-@cd $(BUILD) && ./rupd/Vfhd_rupd_tb $(RUN_FLAGS) +commands=$(COMMANDS) 2>&1 | tee rupd.log
+	-@cd $(BUILD) && ./rupd/Vfhd_rupd_tb $(RUN_FLAGS) +commands=$(COMMANDS) 2>&1 | tee $(abspath $(LOGS))/rupd.log
 	@echo "alloc unit: random block operations, seed $(SEED)"
-	-@cd $(BUILD) && ./alloc/Vfhd_alloc_tb $(RUN_FLAGS) +operations=$(OPERATIONS) 2>&1 | tee alloc.log
-	@cat $(BUILD)/rupd.log $(BUILD)/alloc.log \
+	-@cd $(BUILD) && ./alloc/Vfhd_alloc_tb $(RUN_FLAGS) +operations=$(OPERATIONS) 2>&1 | tee $(abspath $(LOGS))/alloc.log
+	@cat $(LOGS)/rupd.log $(LOGS)/alloc.log \
 	  | awk '/^[0-9]+ passed, [0-9]+ failed$$/ { p += $$1; f += $$3; n++ } \
 	         END { print p " passed, " f " failed"; exit (n != 2 || f != 0) }'
 
