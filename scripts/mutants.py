@@ -213,8 +213,8 @@ def write_table(header, rows):
 
 
 # Lines of a file whose code is exactly the row's old text
-def places(row, root=ROOT):
-    path = root / row["file"]
+def places(row):
+    path = ROOT / row["file"]
     if not path.exists():
         return []
     return [number for number, text in enumerate(path.read_text().split("\n"), start=1)
