@@ -46,7 +46,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - The length mix and clustering rule are fixed before sizing, with consecutive assignment inside clusters, and level sizes follow measured pool use. Level 1 was enlarged.
      - The capacity test (``make capacity``), outside CI. See the README for the figures measured.
-     - Met: 86.32 bits per route at the declared sizes with skip rows, and the block loads the full rated table in prefix order with no refusal (``make capacity``).
+     - Met: 94.14 bits per route at the declared sizes, resized for merging (82.88 needed by the canonical trie). The block loaded the full rated table in prefix order with no refusal at the earlier sizes before merging (``make capacity``), and the replay loads it with no refusal at the declared sizes.
    * - A random-order bulk load leaves many blocks stranded on the small size-class lists, about 70,000 result words.
      - Medium
      - Free blocks of the node pools merge on release. The result pool does not strand enough to refuse (see the result-pool finding below).
@@ -76,7 +76,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Level-7 nodes carry a /48 bitmap, so a /48 no longer takes a level-8 node. Chains of nodes with no prefix and one child are stored as skip rows, and the memories are sized from the peak pool use of a full prefix-order load of the canonical trie.
      - The capacity test (``make capacity``), outside CI, and ``capacity_small`` in CI. See the README for the figures and their status.
-     - Met: 86.32 bits per route at the declared sizes, and all 327,680 routes of the rated table load in prefix order with no refusal, the words in use equal to the canonical trie in every pool (``make capacity``).
+     - Met: 94.14 bits per route at the declared sizes, resized for merging. At the earlier sizes, before merging, all 327,680 routes of the rated table loaded in the block in prefix order with no refusal, the words in use equal to the canonical trie in every pool (``make capacity``). The replay loads them with no refusal at the declared sizes.
    * - Near 85 percent ACL occupancy a random walk of 32 moves fails in a few percent of inserts, so several rules spill to the stash before the target, and a host-table fill to its rating can meet TABLE_FULL.
      - Medium
      - The search is breadth-first from both buckets over at most 128 buckets, with paths of at most 32 moves, and a free flag per ACL bucket lets it recognize a free bucket without reading it. Without the flags one IPv6 fill spilled at 84.5 percent.
@@ -136,7 +136,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - Low
      - The design guide states the second row type and its reason: the stated node format alone needs 100.54 bits per route at its declared sizes, over the limit of 96.
      - The capacity figure with skip rows (``make capacity``), this table
-     - Pass: 86.32 bits per route at the declared sizes, from the model of the canonical trie (see the README)
+     - Pass: 94.14 bits per route at the declared sizes, 82.88 needed by the canonical trie (see the README)
    * - A one-entry result array is released beside a live result. A result word is a 20-bit next hop in which every value is legal, so no free marker exists and a size and two links cannot fit. Any encoding chosen is also a next hop that some insert writes, and the block above would then merge a live result.
      - High
      - Only the node pools of levels 1 to 10, whose rows have room, tag their free blocks and merge. The result pool keeps its singly linked class lists and does not merge, unless the replay of the capacity load extended to churn shows it refusing.

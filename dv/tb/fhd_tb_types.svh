@@ -93,7 +93,7 @@ localparam int PoolResetFree[PoolCount] = '{
 };
 `else
 localparam int PoolResetFree[PoolCount] = '{
-    2048, 5471, 8627, 18906, 28305, 14705, 12313, 9402, 1482, 3055, 2129, 344723
+    2048, 5748, 10948, 26848, 30248, 15048, 12648, 9548, 1548, 3148, 2198, 349337
 };
 `endif
 
