@@ -23,11 +23,12 @@ coverage_off -file "*rtl/fhd_trie_count.sv" -lines 17-36  // starts: function au
 
 // Default arms of state machine cases, which only send the machine back to idle from an
 // encoding that has no arm of its own
-coverage_off -file "*rtl/fhd_alloc.sv" -lines 397  // starts: default: state <= S_IDLE;
+coverage_off -file "*rtl/fhd_alloc_list.sv" -lines 340  // starts: default: state <= S_IDLE;
+coverage_off -file "*rtl/fhd_alloc_node.sv" -lines 794  // starts: default: state <= S_IDLE;
 coverage_off -file "*rtl/fhd_aupd_seq.sv" -lines 334-336  // starts: default: begin
 coverage_off -file "*rtl/fhd_ctl_disp.sv" -lines 77  // starts: default: state <= DISP_IDLE;
 coverage_off -file "*rtl/fhd_ctl_regs.sv" -lines 137  // starts: default: state <= AXIL_IDLE;
-coverage_off -file "*rtl/fhd_rupd.sv" -lines 810  // starts: default: state <= S_IDLE;
+coverage_off -file "*rtl/fhd_rupd.sv" -lines 814  // starts: default: state <= S_IDLE;
 coverage_off -file "*rtl/fhd_rupd_copy.sv" -lines 105  // starts: default: state <= C_IDLE;
 coverage_off -file "*rtl/fhd_rupd_walk.sv" -lines 345  // starts: default: state <= W_IDLE;
 
