@@ -302,7 +302,7 @@ The free blocks of levels 1 to 10 merge. The first and the last word of every fr
 
 A take uses the request's own list, else the bump region, else the smallest non-empty list above, found by a priority encoder over the lists' non-empty flags. A delete may then draw on the reserve. A block larger than the request is split: the request gets the head, and the tail stays one free block, tagged and pushed on the list of its size. The pool clears the tag from the first and the last word of every block it hands out (from the bump region, a list or a split) before it answers, so the route engine never writes into a block whose edge still carries a tag.
 
-A release reads the word below the block. A tag there ends a free block, whose size gives its first word, and that block is unlinked. The release then reads the word above the block, which is the first word of the next block, and unlinks it if it is free. A block that ends at the pool's last row has no block above it and makes no read there, because the rows past the pool hold power-up contents. A block above the bump pointer (a reserve block that a delete drew) makes no read below it, because the word below lies in the bump region, which is either never written or holds a stale tag left by a lowering of the bump pointer. Unlinking reads and rewrites the head words of the two list neighbours, because the memories have no write mask. The merged block is tagged and pushed on the list of its size. A block that ends at the bump pointer lowers the bump pointer instead, together with a free block below it, and a block at the pool's first word has no lower neighbour. A release makes at most 15 accesses and a take at most 7, each in one of the pool's update cycles.
+A release reads the word below the block. A tag there ends a free block, whose size gives its first word, and that block is unlinked. The release then reads the word above the block, which is the first word of the next block, and unlinks it if it is free. A block that ends at the pool's last row has no block above it and makes no read there, because the rows past the pool hold power-up contents. The lowest reserve block, once a delete has drawn it, makes no read below it while the bump pointer is short of the reserve, because the word below then lies in the bump region, which is either never written or holds a stale tag left by a lowering of the bump pointer. Unlinking reads and rewrites the head words of the two list neighbours, because the memories have no write mask. The merged block is tagged and pushed on the list of its size. A block that ends at the bump pointer lowers the bump pointer instead, together with a free block below it, and a block at the pool's first word has no lower neighbour. A release makes at most 15 accesses and a take at most 7, each in one of the pool's update cycles.
 
 No free block ever touches another free block or ends at the bump pointer, and no row written for a lookup carries a tag. The unused words of a block shorter than its class can still hold old tags, but only the first and last words of a block are ever read as a neighbour, and those are cleared when the block is handed out.
 

@@ -162,8 +162,8 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - A block that ends at the pool's last row makes no read above it. Every allocator access is asserted to stay inside its pool.
      - ``a_mem_in_pool`` and the marker assertions of ``fhd_alloc_chk`` in every test; the sequence as a directed case in the allocator bench with a bank model that wraps addresses
      - Fixed. The directed case failed before the fix (a take granted base 512 in a 512-row pool) and passed after it in a copy of the bench. The committed bench keeps a bank model that does not wrap, so no committed test shows this case
-   * - A reserve block drawn by a delete lies above the bump pointer. On its release the word below it is in the bump region, never written or holding a stale tag left when the bump pointer was lowered, and about one random word in 32 looks like a free tag.
+   * - The lowest reserve block is drawn by a delete while the bump pointer is short of the reserve. On its release the word below it is in the bump region, never written or holding a stale tag left when the bump pointer was lowered, and about one random word in 32 looks like a free tag.
      - High
-     - A block that lies above the bump pointer makes no read below it.
+     - A block that starts at the reserve's first word makes no read below it while the bump pointer is short of that word.
      - The marker assertions of ``fhd_alloc_chk`` in every test
      - Fixed. No test reaches a release of a drawn reserve block above an unwritten or stale word

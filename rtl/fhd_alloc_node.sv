@@ -282,9 +282,10 @@ module fhd_alloc_node
   // so the word past the pool holds power-up contents that can look like a free tag.
   assign release_at_top = (release_end == POOL_ADDR_W'(ROWS));
 
-  // Skip the read below a block above the bump pointer, a drawn reserve block, because the word
-  // below it lies in the bump region, never written or left with a stale tag by a lowering.
-  assign release_above_bump = (release_base > bump);
+  // Skip the read below the lowest reserve block once a delete has drawn it, because the word
+  // below lies in the bump region while the bump pointer is short of the reserve, and is then
+  // never written or holds a stale tag left by a lowering.
+  assign release_above_bump = (release_base == POOL_ADDR_W'(BUMP_LIMIT)) && (bump != release_base);
 
   // One write port on the list heads: a pop, an unlinked head, a push
   always_comb begin
