@@ -6,7 +6,11 @@ package fhd_aupd_pkg;
   // Cuckoo path search
   localparam int unsigned SEARCH_WAYS = 2;
   localparam int unsigned SEARCH_SLOTS = 2;
-`ifdef FHD_FORMAL
+`ifdef FHD_FORMAL_MOVE
+  // Two rows per way hold four buckets, and the longest path through them is two moves
+  localparam int unsigned MAX_READS = 4;
+  localparam int unsigned MAX_MOVES = 2;
+`elsif FHD_FORMAL
   localparam int unsigned MAX_READS = 16;
   localparam int unsigned MAX_MOVES = 4;
 `else

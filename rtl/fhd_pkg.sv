@@ -278,7 +278,12 @@ package fhd_pkg;
   } range_ref_t;
 
   // ACL tuples and banks; bank b serves tuple b / 2, way b % 2
-`ifdef FHD_FORMAL
+`ifdef FHD_FORMAL_MOVE
+  // Smallest size at which an insert can be forced to move a rule, passed only by the move
+  // proofs together with FHD_FORMAL
+  localparam int unsigned ACL_TUPLES = 1;
+  localparam int unsigned ACL_ROWS = 2;
+`elsif FHD_FORMAL
   // Proof size set, passed only by the formal scripts together with FHD_REDUCED
   localparam int unsigned ACL_TUPLES = 2;
   localparam int unsigned ACL_ROWS = 10;
@@ -412,7 +417,9 @@ package fhd_pkg;
   localparam int unsigned HOST_HASH_IN_W = VRF_W + ADDR_W;
   // A hash h selects row (h x 5) >> shift
   localparam int unsigned BUCKET_MULTIPLIER = 5;
-`ifdef FHD_FORMAL
+`ifdef FHD_FORMAL_MOVE
+  localparam int unsigned ACL_BUCKET_SHIFT = 18;
+`elsif FHD_FORMAL
   localparam int unsigned ACL_BUCKET_SHIFT = 15;
 `elsif FHD_REDUCED
   localparam int unsigned ACL_BUCKET_SHIFT = 11;

@@ -4,7 +4,13 @@ module fhd_aupd_formal
   import fhd_pkg::*;
   import fhd_aupd_pkg::*;
 #(
-    parameter int unsigned SCENARIO = 0
+    parameter int unsigned SCENARIO = 0,
+    // Cycles within which a granted update cycle with the fence open must come, 0 for any
+    parameter int unsigned GRANT_GAP = 0,
+    // Check the engine and the table whenever the engine is idle
+    parameter bit CHECK_IDLE = 1'b0,
+    // Cycles within which every command must be back in idle, 0 for no bound
+    parameter int unsigned COMMAND_CYCLES = 0
 ) (
     input logic                                                         clk,
     input logic                                                         new_valid,
@@ -102,7 +108,9 @@ module fhd_aupd_formal
 
   // Configure tuple 0 alone, as IPv4
   assign cfg.tuples[0] = '{valid: 1'b1, family: FAMILY_V4, mask: MASK};
-  assign cfg.tuples[1] = '0;
+  for (genvar t = 1; t < ACL_TUPLES; t++) begin : g_idle_tuple
+    assign cfg.tuples[t] = '0;
+  end
   assign cfg.ranges = '0;
 
   // Issue ACL inserts and deletes on tuple 0
@@ -527,5 +535,147 @@ module fhd_aupd_formal
   assert property (@(posedge clk) !past_valid || ((write_ack & in_flight) == '0));
   a_no_config :
   assert property (@(posedge clk) !past_valid || (!cfg.tuple_we && !cfg.range_we));
+
+  // Bring an update cycle with the fence open at least once in every GRANT_GAP cycles
+  if (GRANT_GAP != 0) begin : g_pace
+    localparam int unsigned WAIT_W = $clog2(GRANT_GAP + 1);
+
+    logic              open_grant;
+    logic [WAIT_W-1:0] wait_q;
+
+    assign open_grant = update_cycle && fence_open;
+
+    always_ff @(posedge clk) begin
+      if (!past_valid || open_grant) begin
+        wait_q <= '0;
+      end else if (32'(wait_q) < GRANT_GAP - 1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    a_grant_gap :
+    assume property (@(posedge clk) (32'(wait_q) < GRANT_GAP - 1) || open_grant);
+  end
+
+  // Bound every command, so that any run of COMMAND_CYCLES + 1 cycles passes through idle
+  if (COMMAND_CYCLES != 0) begin : g_bound
+    localparam int unsigned BUSY_W = $clog2(COMMAND_CYCLES + 2);
+
+    logic [BUSY_W-1:0] busy_q;
+
+    always_ff @(posedge clk) begin
+      if (!past_valid || (u_aupd.state == S_IDLE)) begin
+        busy_q <= '0;
+      end else if (32'(busy_q) <= COMMAND_CYCLES) begin
+        busy_q <= busy_q + 1'b1;
+      end
+    end
+
+    a_command_cycles :
+    assert property (@(posedge clk) !past_valid || (32'(busy_q) <= COMMAND_CYCLES));
+  end
+
+  // Close an induction at idle, where the engine holds nothing of the last command and the
+  // table is consistent
+  if (CHECK_IDLE) begin : g_idle
+    logic idle;
+
+    assign idle = (u_aupd.state == S_IDLE);
+
+    // Check that nothing of the last command is left in the engine or the banks
+    logic quiet;
+
+    assign quiet = (u_aupd.u_seq.acl_hash_start_q == 1'b0)
+        && (u_aupd.u_seq.host_hash_start_q == 1'b0)
+        && (u_aupd.u_seq.acl_read_pending_q == '0) && (u_aupd.u_seq.acl_outstanding_q == '0)
+        && (u_aupd.u_seq.acl_write_pending_q == '0) && (u_aupd.u_seq.host_read_pending_q == '0)
+        && (u_aupd.u_seq.host_outstanding_q == '0) && (u_aupd.u_seq.host_write_pending_q == '0)
+        && !u_aupd.u_seq.stash_pending_q && !u_aupd.u_seq.publishing_q
+        && !u_aupd.u_seq.refill_q && !u_aupd.u_path.u_search.active_q
+        && (u_aupd.u_path.u_search.requested_q == '0)
+        && (u_aupd.u_path.u_search.outstanding_q == '0)
+        && (u_aupd.u_path.u_search.arrived_q == '0) && (u_aupd.u_stash_scan.start_q == '0)
+        && !u_aupd.u_stash_scan.busy_q && !u_aupd.u_stash_scan.out_valid
+        && !u_aupd.u_acl_hash.hash_valid_q && !u_aupd.u_acl_hash.out_valid
+        && !u_aupd.u_host_hash.hash_valid_q && !u_aupd.u_host_hash.out_valid
+        && (read_valid_q == '0);
+
+    // Check the table as a lookup sees it: every rule masked and in its own bucket or in a
+    // stash entry that names its buckets, no rule twice, and the free map in step with the rows
+    identity_t [IDENTITIES-1:0] identity;
+    logic      [IDENTITIES-1:0] used;
+    logic                       placed;
+    logic                       distinct;
+    logic                       free_agrees;
+    logic                       consistent;
+
+    always_comb begin
+      int unsigned index;
+      placed = 1'b1;
+      index  = 0;
+      for (int unsigned w = 0; w < ACL_WAYS; w++) begin
+        for (int unsigned r = 0; r < ACL_ROWS; r++) begin
+          for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
+            acl_rule_t stored;
+            stored = unpack_v4_rule(row_q[w][r][s].payload);
+            identity[index] = identity_of(stored);
+            used[index] = row_q[w][r][s].valid;
+            if (used[index] && ((32'(bucket_of(stored.key, w)) != r)
+                || ((stored.key & MASK) != stored.key))) begin
+              placed = 1'b0;
+            end
+            index++;
+          end
+        end
+      end
+      for (int unsigned e = 0; e < STASH_ENTRIES; e++) begin
+        identity[index] = identity_of(stash_q[e].rule);
+        used[index] = stash_q[e].valid;
+        if (used[index] && ((stash_q[e].tuple != '0) || (stash_q[e].mask != MASK)
+            || ((stash_q[e].rule.key & MASK) != stash_q[e].rule.key))) begin
+          placed = 1'b0;
+        end
+        for (int unsigned w = 0; w < ACL_WAYS; w++) begin
+          if (used[index] && (stash_q[e].bucket[w] != bucket_of(stash_q[e].rule.key, w))) begin
+            placed = 1'b0;
+          end
+        end
+        index++;
+      end
+
+      distinct = 1'b1;
+      for (int unsigned first = 0; first < IDENTITIES; first++) begin
+        for (int unsigned second = 0; second < first; second++) begin
+          if (used[first] && used[second] && (identity[first] == identity[second])) begin
+            distinct = 1'b0;
+          end
+        end
+      end
+
+      free_agrees = 1'b1;
+      for (int unsigned b = 0; b < ACL_BANKS; b++) begin
+        for (int unsigned r = 0; r < ACL_ROWS; r++) begin
+          logic full;
+          full = (b < ACL_WAYS) && row_q[b%ACL_WAYS][r][0].valid && row_q[b%ACL_WAYS][r][1].valid;
+          if (u_aupd.acl_free[b][r] != !full) begin
+            free_agrees = 1'b0;
+          end
+        end
+      end
+
+      consistent = placed && distinct && free_agrees;
+    end
+
+    a_idle_quiet :
+    assert property (@(posedge clk) !past_valid || !idle || quiet);
+
+    a_idle_consistent :
+    assert property (@(posedge clk) !past_valid || !idle || consistent);
+
+    a_chosen_buckets :
+    assert property (@(posedge clk) !past_valid || ((chosen.key & MASK) == chosen.key
+        && (chosen_bucket[0] == bucket_of(chosen.key, 0))
+        && (chosen_bucket[1] == bucket_of(chosen.key, 1))));
+  end
 
 endmodule
