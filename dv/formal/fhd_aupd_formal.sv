@@ -9,6 +9,9 @@ module fhd_aupd_formal
     parameter int unsigned GRANT_GAP = 0,
     // Check the engine and the table whenever the engine is idle
     parameter bit CHECK_IDLE = 1'b0,
+    // Give every rule zero range references, rule ID, priority and action, so that a rule is
+    // its key alone
+    parameter bit KEY_ONLY = 1'b0,
     // Cycles within which every command must be back in idle, 0 for no bound
     parameter int unsigned COMMAND_CYCLES = 0
 ) (
@@ -257,6 +260,24 @@ module fhd_aupd_formal
     end
   end
 
+  // Return a read rule in the next cycle, as it stands before any write of this cycle
+  logic      stash_read_valid_q;
+  acl_rule_t stash_read_rule_q;
+
+  always_ff @(posedge clk) begin
+    if (!past_valid) begin
+      stash_read_valid_q <= 1'b0;
+    end else begin
+      stash_read_valid_q <= stash.rd_req;
+    end
+    if (stash.rd_req) begin
+      stash_read_rule_q <= stash_q[stash.rd_index].rule;
+    end
+  end
+
+  assign stash.rd_valid = stash_read_valid_q;
+  assign stash.rd_rule  = stash_read_rule_q;
+
   // Start from a consistent table: every valid slot in its own bucket, no rule twice, and every
   // free bit of the engine in agreement with its row
   identity_t [IDENTITIES-1:0] start_identity;
@@ -319,6 +340,35 @@ module fhd_aupd_formal
 
   a_start_consistent :
   assume property (@(posedge clk) past_valid || start_consistent);
+
+  // Clear every field but the key
+  if (KEY_ONLY) begin : g_key_only
+    function automatic logic key_only(input acl_rule_t rule);
+      return (rule.range0 == '0) && (rule.range1 == '0) && (rule.rule_id == '0)
+          && (rule.prio == '0) && (rule.action == '0);
+    endfunction
+
+    logic start_key_only;
+
+    always_comb begin
+      start_key_only = key_only(pick_rule) && key_only(plan_rule);
+      for (int unsigned w = 0; w < ACL_WAYS; w++) begin
+        for (int unsigned r = 0; r < ACL_ROWS; r++) begin
+          for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
+            start_key_only &= key_only(start_rule[w][r][s]);
+          end
+        end
+      end
+      for (int unsigned e = 0; e < STASH_ENTRIES; e++) begin
+        start_key_only &= key_only(start_stash_rule[e]);
+      end
+    end
+
+    a_start_key_only :
+    assume property (@(posedge clk) past_valid || start_key_only);
+    a_command_key_only :
+    assume property (@(posedge clk) key_only(new_rule));
+  end
 
   // Follow one rule picked at the start, from the start if it is in the table then, or from
   // the completion of its insert, until a delete of it is accepted
@@ -582,7 +632,8 @@ module fhd_aupd_formal
 
     assign idle = (u_aupd.state == S_IDLE);
 
-    // Check that nothing of the last command is left in the engine or the banks
+    // Check that nothing of the last command is left in the engine or the banks. The stash
+    // search's idle state is its first, as its enum names are not visible from here.
     logic quiet;
 
     assign quiet = (u_aupd.u_seq.acl_hash_start_q == 1'b0)
@@ -595,10 +646,11 @@ module fhd_aupd_formal
         && (u_aupd.u_path.u_search.requested_q == '0)
         && (u_aupd.u_path.u_search.outstanding_q == '0)
         && (u_aupd.u_path.u_search.arrived_q == '0) && (u_aupd.u_stash_scan.start_q == '0)
-        && !u_aupd.u_stash_scan.busy_q && !u_aupd.u_stash_scan.out_valid
+        && (u_aupd.u_stash_scan.state_q == '0)
+        && !u_aupd.u_stash_scan.read_req_q && !u_aupd.u_stash_scan.out_valid
         && !u_aupd.u_acl_hash.hash_valid_q && !u_aupd.u_acl_hash.out_valid
         && !u_aupd.u_host_hash.hash_valid_q && !u_aupd.u_host_hash.out_valid
-        && (read_valid_q == '0);
+        && (read_valid_q == '0) && !stash_read_valid_q;
 
     // Check the table as a lookup sees it: every rule masked and in its own bucket or in a
     // stash entry that names its buckets, no rule twice, and the free map in step with the rows

@@ -2,6 +2,7 @@
 
 module fhd_aupd_formal_chk
   import fhd_pkg::*;
+  import fhd_aupd_pkg::*;
 (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -18,7 +19,28 @@ module fhd_aupd_formal_chk
     input logic         [    ACL_BANKS-1:0]                  acl_we,
     input logic         [    ACL_BANKS-1:0][ACL_INDEX_W-1:0] acl_addr,
     input acl_row_t     [    ACL_BANKS-1:0]                  acl_wdata,
-    input stash_entry_t [STASH_ENTRIES-1:0]                  stash_entries
+    input stash_entry_t [STASH_ENTRIES-1:0]                  stash_entries,
+    input aupd_state_e                                       state,
+    input logic         [    ACL_BANKS-1:0]                  acl_req,
+    input logic         [    ACL_BANKS-1:0]                  acl_rvalid,
+    input logic         [    HOST_WAYS-1:0]                  host_req,
+    input logic         [    HOST_WAYS-1:0]                  host_rvalid,
+    input logic         [    ACL_BANKS-1:0]                  acl_read_pending,
+    input logic         [    ACL_BANKS-1:0]                  acl_write_pending,
+    input logic         [    HOST_WAYS-1:0]                  host_read_pending,
+    input logic         [    HOST_WAYS-1:0]                  host_write_pending,
+    input logic                                              publishing,
+    input logic                                              refill,
+    input logic                                              acl_hash_start,
+    input logic                                              host_hash_start,
+    input logic                                              acl_hash_valid,
+    input logic                                              host_hash_valid,
+    input logic                                              scan_valid,
+    input logic                                              job_valid,
+    input logic                                              stash_wr_req,
+    input logic                                              stash_rd_req,
+    input logic                                              stash_wr_ack,
+    input stash_entry_t                                      stash_wr_entry
 );
 
   localparam int unsigned SCALED_W = HASH_W + 3;
@@ -140,6 +162,55 @@ module fhd_aupd_formal_chk
   a_rule_findable :
   assert property (@(posedge clk) disable iff (!rst_n) following_q |-> (in_way != '0) || in_stash);
 
+  // Hold nothing of the last command while idle: no request, no read answer, no hash or stash
+  // search result and no pending write
+  logic quiet;
+
+  assign quiet = (acl_req == '0) && (acl_rvalid == '0) && (host_req == '0)
+      && (host_rvalid == '0) && (acl_read_pending == '0) && (acl_write_pending == '0)
+      && (host_read_pending == '0) && (host_write_pending == '0) && !publishing && !refill
+      && !acl_hash_start && !host_hash_start && !acl_hash_valid && !host_hash_valid
+      && !scan_valid && !job_valid && !stash_wr_req && !stash_rd_req;
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (state == S_IDLE) |-> quiet);
+
+  // Write every IPv4 rule into its own bucket, and every stash entry with its own buckets and
+  // its tuple's mask. A tuple claimed by an IPv6 partner holds high halves and is left out.
+  logic [ACL_BANKS-1:0] slot_misplaced;
+  logic                 entry_misplaced;
+
+  always_comb begin
+    for (int unsigned b = 0; b < ACL_BANKS; b++) begin
+      int unsigned tuple;
+      logic        narrow;
+      tuple  = b / ACL_WAYS;
+      narrow = tuples[tuple].valid && (tuples[tuple].family == FAMILY_V4);
+      if ((tuple % 2 == 1) && tuples[tuple-1].valid && (tuples[tuple-1].family == FAMILY_V6)) begin
+        narrow = 1'b0;
+      end
+      slot_misplaced[b] = 1'b0;
+      for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
+        acl_rule_t stored;
+        stored = unpack_v4_rule(acl_wdata[b][s].payload);
+        if (acl_ack[b] && acl_we[b] && narrow && acl_wdata[b][s].valid && (bucket_of(
+                stored.key, 1'(b % ACL_WAYS)
+            ) != acl_addr[b])) begin
+          slot_misplaced[b] = 1'b1;
+        end
+      end
+    end
+    entry_misplaced = stash_wr_ack && stash_wr_entry.valid
+        && ((stash_wr_entry.mask != tuples[stash_wr_entry.tuple].mask)
+        || (stash_wr_entry.bucket[0] != bucket_of(stash_wr_entry.rule.key, 1'b0)) ||
+        (stash_wr_entry.bucket[1] != bucket_of(stash_wr_entry.rule.key, 1'b1)));
+  end
+
+  a_slot_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_misplaced == '0);
+  a_stash_entry_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_misplaced);
+
 endmodule
 
 bind fhd_aupd fhd_aupd_formal_chk u_aupd_formal_chk (
@@ -155,5 +226,26 @@ bind fhd_aupd fhd_aupd_formal_chk u_aupd_formal_chk (
     .acl_we(acl_we),
     .acl_addr(acl_addr),
     .acl_wdata(acl_wdata),
-    .stash_entries(stash_entries)
+    .stash_entries(stash_entries),
+    .state(state),
+    .acl_req(acl_req),
+    .acl_rvalid(acl_rvalid),
+    .host_req(host_req),
+    .host_rvalid(host_rvalid),
+    .acl_read_pending(acl_read_pending),
+    .acl_write_pending(acl_write_pending),
+    .host_read_pending(host_read_pending),
+    .host_write_pending(host_write_pending),
+    .publishing(publishing),
+    .refill(refill),
+    .acl_hash_start(acl_hash_start),
+    .host_hash_start(host_hash_start),
+    .acl_hash_valid(acl_hash_valid),
+    .host_hash_valid(host_hash_valid),
+    .scan_valid(scan_valid),
+    .job_valid(job_valid),
+    .stash_wr_req(stash_wr_req),
+    .stash_rd_req(stash.rd_req),
+    .stash_wr_ack(stash_wr_ack),
+    .stash_wr_entry(stash_wr_entry)
 );
