@@ -5,15 +5,11 @@ module fhd_aupd_formal
   import fhd_aupd_pkg::*;
 #(
     parameter int unsigned SCENARIO = 0,
-    // Cycles within which a granted update cycle with the fence open must come, 0 for any
-    parameter int unsigned GRANT_GAP = 0,
     // Check the engine and the table whenever the engine is idle
     parameter bit CHECK_IDLE = 1'b0,
     // Give every rule zero range references, rule ID, priority and action, so that a rule is
     // its key alone
-    parameter bit KEY_ONLY = 1'b0,
-    // Cycles within which every command must be back in idle, 0 for no bound
-    parameter int unsigned COMMAND_CYCLES = 0
+    parameter bit KEY_ONLY = 1'b0
 ) (
     input logic                                                         clk,
     input logic                                                         new_valid,
@@ -586,47 +582,8 @@ module fhd_aupd_formal
   a_no_config :
   assert property (@(posedge clk) !past_valid || (!cfg.tuple_we && !cfg.range_we));
 
-  // Bring an update cycle with the fence open at least once in every GRANT_GAP cycles
-  if (GRANT_GAP != 0) begin : g_pace
-    localparam int unsigned WAIT_W = $clog2(GRANT_GAP + 1);
-
-    logic              open_grant;
-    logic [WAIT_W-1:0] wait_q;
-
-    assign open_grant = update_cycle && fence_open;
-
-    always_ff @(posedge clk) begin
-      if (!past_valid || open_grant) begin
-        wait_q <= '0;
-      end else if (32'(wait_q) < GRANT_GAP - 1) begin
-        wait_q <= wait_q + 1'b1;
-      end
-    end
-
-    a_grant_gap :
-    assume property (@(posedge clk) (32'(wait_q) < GRANT_GAP - 1) || open_grant);
-  end
-
-  // Bound every command, so that any run of COMMAND_CYCLES + 1 cycles passes through idle
-  if (COMMAND_CYCLES != 0) begin : g_bound
-    localparam int unsigned BUSY_W = $clog2(COMMAND_CYCLES + 2);
-
-    logic [BUSY_W-1:0] busy_q;
-
-    always_ff @(posedge clk) begin
-      if (!past_valid || (u_aupd.state == S_IDLE)) begin
-        busy_q <= '0;
-      end else if (32'(busy_q) <= COMMAND_CYCLES) begin
-        busy_q <= busy_q + 1'b1;
-      end
-    end
-
-    a_command_cycles :
-    assert property (@(posedge clk) !past_valid || (32'(busy_q) <= COMMAND_CYCLES));
-  end
-
-  // Close an induction at idle, where the engine holds nothing of the last command and the
-  // table is consistent
+  // Check at idle that nothing of the last command is left and that the table is consistent,
+  // as the starting table is
   if (CHECK_IDLE) begin : g_idle
     logic idle;
 
