@@ -9,7 +9,9 @@ module fhd_aupd_formal
     parameter bit CHECK_IDLE = 1'b0,
     // Give every rule zero range references, rule ID, priority and action, so that a rule is
     // its key alone
-    parameter bit KEY_ONLY = 1'b0
+    parameter bit KEY_ONLY = 1'b0,
+    // Offer no command after the first is accepted
+    parameter bit ONE_COMMAND = 1'b0
 ) (
     input logic                                                         clk,
     input logic                                                         new_valid,
@@ -329,11 +331,6 @@ module fhd_aupd_formal
     start_consistent = start_rows_placed && start_unique && start_free_agrees;
   end
 
-  // Offer a command in every cycle. The engine raises no request while idle and the table
-  // changes only through requests, so a gap between commands only delays what follows.
-  a_back_to_back :
-  assume property (@(posedge clk) new_valid);
-
   a_start_consistent :
   assume property (@(posedge clk) past_valid || start_consistent);
 
@@ -548,6 +545,17 @@ module fhd_aupd_formal
   end
 
   assign first_command = past_valid && accepted && !first_taken;
+
+  // Offer a command in every cycle, or only until the first is taken. The engine raises no
+  // request while idle and the table changes only through requests, so a gap between
+  // commands only delays what follows.
+  logic offering;
+
+  assign offering = !ONE_COMMAND || !first_taken;
+
+  a_back_to_back :
+  assume property (@(posedge clk) new_valid == offering);
+
   assign scenario_command = (SCENARIO == SCENARIO_ANY) || (!new_delete && (new_masked == planned));
 
   a_scenario_start :
