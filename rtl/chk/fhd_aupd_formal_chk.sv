@@ -191,10 +191,10 @@ module fhd_aupd_formal_chk
       end
       slot_misplaced[b] = 1'b0;
       for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
-        acl_rule_t stored;
-        stored = unpack_v4_rule(acl_wdata[b][s].payload);
+        acl_key_t stored_key;
+        stored_key = unpack_v4_rule(acl_wdata[b][s].payload).key;
         if (acl_ack[b] && acl_we[b] && narrow && acl_wdata[b][s].valid && (bucket_of(
-                stored.key, 1'(b % ACL_WAYS)
+                stored_key, 1'(b % ACL_WAYS)
             ) != acl_addr[b])) begin
           slot_misplaced[b] = 1'b1;
         end
