@@ -114,7 +114,7 @@ The formal jobs are these. Times are wall clock of single runs on a loaded machi
 | fhd_aupd_move_reach_long (`make formal-long`) | covers: the followed rule moved whole to its other way by an insert that can succeed only by that move | smtbmc boolector | cover, 40 | reached by step 39, 629 s |
 | fhd_aupd_move_findable_long (`make formal-long`) | findability through that move | smtbmc boolector | 40 | not completed (see the known issues) |
 | fhd_aupd_pair_reach_long (`make formal-long`) | covers: at the `FHD_FORMAL_MOVE` sizes, the followed rule moved whole to its other way by a single insert that can succeed only by that move | smtbmc boolector | cover, 36 | reached at step 35 (the rule written to way 1 at step 26 and cleared from way 0 at step 33, the engine idle again at step 35), 577 s |
-| fhd_aupd_pair_findable_long (`make formal-long`) | findability through that move, and at idle no request, read or search of the command left and a consistent table, under the assumptions listed in its .sby file | smtbmc boolector | 36 | not completed: in separate runs of the same harness and assumptions, every assertion held at steps 0 to 21 (bitwuzla, which then passed 4 GB), 22 to 26 and 29 to 30 (boolector, each run from step 0 and checking only its own steps, without presat), and steps 27, 28 and 31 to 35 were still being checked when the session ended |
+| fhd_aupd_pair_findable_long (`make formal-long`) | findability through that move, and at idle no request, read or search of the command left and a consistent table, under the assumptions listed in its .sby file | smtbmc boolector | 36 | not completed: in separate runs of the same harness and assumptions, every assertion held at steps 0 to 21 (bitwuzla, which then passed 4 GB), 22 to 26 and 29 to 31 (boolector, each run from step 0 and checking only its own steps, without presat), and steps 27, 28 and 32 to 35 were still being checked when the runs were stopped |
 
 The times of the CI jobs come from single runs (`make formal-<job>`) on a machine loaded with other work.
 
@@ -133,7 +133,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Full-size synthesis (`make synth`) took 2 h 1 min of wall time on a machine shared with other work, over an hour.
 - Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, and only seed 1 of smoke and random has run on it, so X propagation is checked only by the Icarus reset run. `make gate` builds its 22 block libraries one after another, about 32 minutes on a shared 8-core machine. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL and were not repeated.
 - Formal, route fence: `fhd_rupd_fence_long` runs the fence property to depth 44, where a split and a merge into a regular node publish (`fhd_rupd_reach_long`). It passes with node memories that return only skip rows the engine can write (levels 1 to 9, the target at level 10 or above), an assumption that `fhd_rupd_fence` in CI shares. Without it the job failed at step 42 on a skip row whose level count ran past level 10. A merge through a surviving ancestor was not reached within 44 steps. The walk itself does not bound a skip row's level count, so a corrupted node word could drive a bank index out of range.
-- Formal, ACL findability through a cuckoo move: findability is checked at the `FHD_FORMAL_MOVE` sizes by `fhd_aupd_pair_findable_long` to a depth of 36, which holds the whole move of its cover trace (`fhd_aupd_pair_reach_long`, the rule cleared from way 0 at step 33). That proof did not complete: steps 27, 28 and 31 to 35 were not checked, which include the steps at which the two writes of the move take effect in the cover trace (27 and 34), and the steps that did pass were checked in separate runs rather than in one run of the job. The proof is bounded and narrow. It follows one insert that can succeed only by moving the followed rule one step, from a start table that its .sby file narrows, with rules that differ by their DSCP key alone. Two-step moves, a move stretched past step 35 by withheld grants, and commands after the first are not covered. No unbounded proof was reached: k-induction would need a depth past the longest command, and past step 20 each step took the solvers several minutes. The jobs at the `FHD_FORMAL` sizes below were last run before the stash gained its read port and were not rerun.
+- Formal, ACL findability through a cuckoo move: findability is checked at the `FHD_FORMAL_MOVE` sizes by `fhd_aupd_pair_findable_long` to a depth of 36, which holds the whole move of its cover trace (`fhd_aupd_pair_reach_long`, the rule cleared from way 0 at step 33). That proof did not complete: steps 27, 28 and 32 to 35 were not checked, which include the steps at which the two writes of the move take effect in the cover trace (27 and 34), and the steps that did pass were checked in separate runs rather than in one run of the job. The proof is bounded and narrow. It follows one insert that can succeed only by moving the followed rule one step, from a start table that its .sby file narrows, with rules that differ by their DSCP key alone. Two-step moves, a move stretched past step 35 by withheld grants, and commands after the first are not covered. No unbounded proof was reached: k-induction would need a depth past the longest command, and past step 20 each step took the solvers several minutes. The jobs at the `FHD_FORMAL` sizes below were last run before the stash gained its read port and were not rerun.
 - Formal, ACL findability: through a spill, findability is proved to depth 27 (`fhd_aupd_spill_findable_long`), but only from that job's narrowed start table and first command. At the `FHD_FORMAL` sizes a move is shown only as a cover (`fhd_aupd_move_reach_long`, reached by step 39): the proof to depth 40 did not complete, because bitwuzla passed 4 GB at step 24 and yices stalled at step 2. The general job `fhd_aupd_findable_long` stays at depth 19 (it passes on this harness in 1,370 s), and its cover job `fhd_aupd_reach_long` gave no result within an hour on this harness. All run outside CI under `make formal-long`, and copy before clear is otherwise checked by the assertions of `fhd_aupd_chk` and `fhd_aupd_formal_chk` in simulation. The harness cuts the free map's reset by a netlist edit, so a restructured `fhd_aupd_free_map` breaks the jobs loudly.
 - Formal: the allocator ownership proofs stay bounded (depth 12 in `make formal`, 14 in `make formal-long`), follow one pool and model six link words. abc pdr gave no result in 12 minutes and no inductive invariant was found.
 - `fhd_aupd_formal_chk` follows IPv4 rules only, one at a time, because an IPv6 rule spans two tuples. Of the table checks that the move proof makes at idle, it checks in simulation only that every IPv4 rule and every stash entry is written with its own buckets. That no rule is stored twice is checked by the proofs alone.
