@@ -4,7 +4,14 @@ module fhd_aupd_formal
   import fhd_pkg::*;
   import fhd_aupd_pkg::*;
 #(
-    parameter int unsigned SCENARIO = 0
+    parameter int unsigned SCENARIO = 0,
+    // Check the engine and the table whenever the engine is idle
+    parameter bit CHECK_IDLE = 1'b0,
+    // Give every rule zero range references, rule ID, priority and action, so that a rule is
+    // its key alone
+    parameter bit KEY_ONLY = 1'b0,
+    // Offer no command after the first is accepted
+    parameter bit ONE_COMMAND = 1'b0
 ) (
     input logic                                                         clk,
     input logic                                                         new_valid,
@@ -102,7 +109,9 @@ module fhd_aupd_formal
 
   // Configure tuple 0 alone, as IPv4
   assign cfg.tuples[0] = '{valid: 1'b1, family: FAMILY_V4, mask: MASK};
-  assign cfg.tuples[1] = '0;
+  for (genvar t = 1; t < ACL_TUPLES; t++) begin : g_idle_tuple
+    assign cfg.tuples[t] = '0;
+  end
   assign cfg.ranges = '0;
 
   // Issue ACL inserts and deletes on tuple 0
@@ -249,6 +258,24 @@ module fhd_aupd_formal
     end
   end
 
+  // Return a read rule in the next cycle, as it stands before any write of this cycle
+  logic      stash_read_valid_q;
+  acl_rule_t stash_read_rule_q;
+
+  always_ff @(posedge clk) begin
+    if (!past_valid) begin
+      stash_read_valid_q <= 1'b0;
+    end else begin
+      stash_read_valid_q <= stash.rd_req;
+    end
+    if (stash.rd_req) begin
+      stash_read_rule_q <= stash_q[stash.rd_index].rule;
+    end
+  end
+
+  assign stash.rd_valid = stash_read_valid_q;
+  assign stash.rd_rule  = stash_read_rule_q;
+
   // Start from a consistent table: every valid slot in its own bucket, no rule twice, and every
   // free bit of the engine in agreement with its row
   identity_t [IDENTITIES-1:0] start_identity;
@@ -304,13 +331,37 @@ module fhd_aupd_formal
     start_consistent = start_rows_placed && start_unique && start_free_agrees;
   end
 
-  // Offer a command in every cycle. The engine raises no request while idle and the table
-  // changes only through requests, so a gap between commands only delays what follows.
-  a_back_to_back :
-  assume property (@(posedge clk) new_valid);
-
   a_start_consistent :
   assume property (@(posedge clk) past_valid || start_consistent);
+
+  // Clear every field but the key
+  if (KEY_ONLY) begin : g_key_only
+    function automatic logic key_only(input acl_rule_t rule);
+      return (rule.range0 == '0) && (rule.range1 == '0) && (rule.rule_id == '0)
+          && (rule.prio == '0) && (rule.action == '0);
+    endfunction
+
+    logic start_key_only;
+
+    always_comb begin
+      start_key_only = key_only(pick_rule) && key_only(plan_rule);
+      for (int unsigned w = 0; w < ACL_WAYS; w++) begin
+        for (int unsigned r = 0; r < ACL_ROWS; r++) begin
+          for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
+            start_key_only &= key_only(start_rule[w][r][s]);
+          end
+        end
+      end
+      for (int unsigned e = 0; e < STASH_ENTRIES; e++) begin
+        start_key_only &= key_only(start_stash_rule[e]);
+      end
+    end
+
+    a_start_key_only :
+    assume property (@(posedge clk) past_valid || start_key_only);
+    a_command_key_only :
+    assume property (@(posedge clk) key_only(new_rule));
+  end
 
   // Follow one rule picked at the start, from the start if it is in the table then, or from
   // the completion of its insert, until a delete of it is accepted
@@ -494,6 +545,17 @@ module fhd_aupd_formal
   end
 
   assign first_command = past_valid && accepted && !first_taken;
+
+  // Offer a command in every cycle, or only until the first is taken. The engine raises no
+  // request while idle and the table changes only through requests, so a gap between
+  // commands only delays what follows.
+  logic offering;
+
+  assign offering = !ONE_COMMAND || !first_taken;
+
+  a_back_to_back :
+  assume property (@(posedge clk) new_valid == offering);
+
   assign scenario_command = (SCENARIO == SCENARIO_ANY) || (!new_delete && (new_masked == planned));
 
   a_scenario_start :
@@ -527,5 +589,110 @@ module fhd_aupd_formal
   assert property (@(posedge clk) !past_valid || ((write_ack & in_flight) == '0));
   a_no_config :
   assert property (@(posedge clk) !past_valid || (!cfg.tuple_we && !cfg.range_we));
+
+  // Check at idle that nothing of the last command is left and that the table is consistent,
+  // as the starting table is
+  if (CHECK_IDLE) begin : g_idle
+    logic idle;
+
+    assign idle = (u_aupd.state == S_IDLE);
+
+    // Check that nothing of the last command is left in the engine or the banks. The stash
+    // search's idle state is its first, as its enum names are not visible from here.
+    logic quiet;
+
+    assign quiet = (u_aupd.u_seq.acl_hash_start_q == 1'b0)
+        && (u_aupd.u_seq.host_hash_start_q == 1'b0)
+        && (u_aupd.u_seq.acl_read_pending_q == '0) && (u_aupd.u_seq.acl_outstanding_q == '0)
+        && (u_aupd.u_seq.acl_write_pending_q == '0) && (u_aupd.u_seq.host_read_pending_q == '0)
+        && (u_aupd.u_seq.host_outstanding_q == '0) && (u_aupd.u_seq.host_write_pending_q == '0)
+        && !u_aupd.u_seq.stash_pending_q && !u_aupd.u_seq.publishing_q
+        && !u_aupd.u_seq.refill_q && !u_aupd.u_path.u_search.active_q
+        && (u_aupd.u_path.u_search.requested_q == '0)
+        && (u_aupd.u_path.u_search.outstanding_q == '0)
+        && (u_aupd.u_path.u_search.arrived_q == '0) && (u_aupd.u_stash_scan.start_q == '0)
+        && (u_aupd.u_stash_scan.state_q == '0)
+        && !u_aupd.u_stash_scan.read_req_q && !u_aupd.u_stash_scan.out_valid
+        && !u_aupd.u_acl_hash.hash_valid_q && !u_aupd.u_acl_hash.out_valid
+        && !u_aupd.u_host_hash.hash_valid_q && !u_aupd.u_host_hash.out_valid
+        && (read_valid_q == '0) && !stash_read_valid_q;
+
+    // Check the table as a lookup sees it: every rule masked and in its own bucket or in a
+    // stash entry that names its buckets, no rule twice, and the free map in step with the rows
+    identity_t [IDENTITIES-1:0] identity;
+    logic      [IDENTITIES-1:0] used;
+    logic                       placed;
+    logic                       distinct;
+    logic                       free_agrees;
+    logic                       consistent;
+
+    always_comb begin
+      int unsigned index;
+      placed = 1'b1;
+      index  = 0;
+      for (int unsigned w = 0; w < ACL_WAYS; w++) begin
+        for (int unsigned r = 0; r < ACL_ROWS; r++) begin
+          for (int unsigned s = 0; s < ACL_SLOTS; s++) begin
+            acl_rule_t stored;
+            stored = unpack_v4_rule(row_q[w][r][s].payload);
+            identity[index] = identity_of(stored);
+            used[index] = row_q[w][r][s].valid;
+            if (used[index] && ((32'(bucket_of(stored.key, w)) != r)
+                || ((stored.key & MASK) != stored.key))) begin
+              placed = 1'b0;
+            end
+            index++;
+          end
+        end
+      end
+      for (int unsigned e = 0; e < STASH_ENTRIES; e++) begin
+        identity[index] = identity_of(stash_q[e].rule);
+        used[index] = stash_q[e].valid;
+        if (used[index] && ((stash_q[e].tuple != '0) || (stash_q[e].mask != MASK)
+            || ((stash_q[e].rule.key & MASK) != stash_q[e].rule.key))) begin
+          placed = 1'b0;
+        end
+        for (int unsigned w = 0; w < ACL_WAYS; w++) begin
+          if (used[index] && (stash_q[e].bucket[w] != bucket_of(stash_q[e].rule.key, w))) begin
+            placed = 1'b0;
+          end
+        end
+        index++;
+      end
+
+      distinct = 1'b1;
+      for (int unsigned first = 0; first < IDENTITIES; first++) begin
+        for (int unsigned second = 0; second < first; second++) begin
+          if (used[first] && used[second] && (identity[first] == identity[second])) begin
+            distinct = 1'b0;
+          end
+        end
+      end
+
+      free_agrees = 1'b1;
+      for (int unsigned b = 0; b < ACL_BANKS; b++) begin
+        for (int unsigned r = 0; r < ACL_ROWS; r++) begin
+          logic full;
+          full = (b < ACL_WAYS) && row_q[b%ACL_WAYS][r][0].valid && row_q[b%ACL_WAYS][r][1].valid;
+          if (u_aupd.acl_free[b][r] != !full) begin
+            free_agrees = 1'b0;
+          end
+        end
+      end
+
+      consistent = placed && distinct && free_agrees;
+    end
+
+    a_idle_quiet :
+    assert property (@(posedge clk) !past_valid || !idle || quiet);
+
+    a_idle_consistent :
+    assert property (@(posedge clk) !past_valid || !idle || consistent);
+
+    a_chosen_buckets :
+    assert property (@(posedge clk) !past_valid || ((chosen.key & MASK) == chosen.key
+        && (chosen_bucket[0] == bucket_of(chosen.key, 0))
+        && (chosen_bucket[1] == bucket_of(chosen.key, 1))));
+  end
 
 endmodule
