@@ -38,27 +38,46 @@ wc_libs=$(lib_files WC_LIB_FILES)
 bc_libs=$(lib_files BC_LIB_FILES)
 [ -n "$wc_libs" ] && [ -n "$bc_libs" ] || { echo "pnr: no Liberty files for the corners"; exit 1; }
 
-cat > "$work/pnr_sta.tcl" <<TCL
+# Time one corner on the final database: worst slacks, the clock arrival at the tiles and at the
+# flip-flops, and the routing and size figures
+sta_script() {
+  local corner=$1 libs=$2
+  cat <<TCL
 read_db $results/6_final.odb
-define_corners WC BC
-foreach lib {$wc_libs} { read_liberty -corner WC \$lib }
-foreach lib {$bc_libs} { read_liberty -corner BC \$lib }
+foreach lib {$libs} { read_liberty \$lib }
 read_sdc $results/6_final.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
-foreach corner {WC BC} {
-  foreach check {max min} {
-    set slack [sta::worst_slack_scene [sta::find_scene \$corner] \$check]
-    puts "slack \$corner \$check [format %.3f [expr {\$slack * 1e12}]]"
+foreach check {max min} {
+  puts "slack $corner \$check [format %.3f [expr {[sta::worst_slack_cmd \$check] * 1e12}]]"
+}
+
+# Clock arrival at the register clock pins, tiles apart from flip-flops
+set arrivals [dict create tile {} flop {}]
+foreach pin [all_registers -clock_pins] {
+  set master [get_property [get_cells -of_objects \$pin] ref_name]
+  set group [expr {[string match fakeram* \$master] ? "tile" : "flop"}]
+  dict lappend arrivals \$group [get_property \$pin arrival_max_rise]
+}
+dict for {group values} \$arrivals {
+  if {[llength \$values] == 0} {
+    puts "latency $corner \$group none"
+    continue
   }
+  set sum 0.0
+  foreach value \$values {
+    set sum [expr {\$sum + \$value}]
+  }
+  set sorted [lsort -real \$values]
+  puts [format "latency $corner %s %d %.1f %.1f %.1f" \$group [llength \$values] [lindex \$sorted 0] \
+    [expr {\$sum / [llength \$values]}] [lindex \$sorted end]]
 }
-foreach corner {WC BC} {
-  puts "latency_corner \$corner"
-  report_clock_latency -scenes \$corner -digits 1
-}
+report_clock_skew -digits 1
+
+set block [ord::get_db_block]
 set unrouted 0
 set signal_nets 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [\$block getNets] {
   if {[\$net getSigType] ne "SIGNAL" || [llength [\$net getITerms]] + [llength [\$net getBTerms]] < 2} {
     continue
   }
@@ -69,55 +88,65 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "nets \$signal_nets"
 puts "unrouted \$unrouted"
-puts "cells [llength [[ord::get_db_block] getInsts]]"
+puts "cells [llength [\$block getInsts]]"
 report_design_area
-set block [ord::get_db_block]
 set die [\$block getDieArea]
 set microns [expr {double([\$block getDbUnitsPerMicron])}]
 puts "die [format %.1f [expr {[\$die dx] / \$microns}]] [format %.1f [expr {[\$die dy] / \$microns}]]"
 TCL
-echo "pnr: timing 6_final.odb at WC and BC"
-openroad -no_splash -no_init -exit "$work/pnr_sta.tcl" > "$work/pnr_sta.log" 2>&1 ||
-  { tail -20 "$work/pnr_sta.log"; exit 1; }
+}
 
-# Parse every summary line
+# Run each corner alone, so that every arrival and slack belongs to that corner
 declare -A value
-while read -r line; do
-  case "$line" in
-    slack\ *\ m??\ *)
-      set -- $line
-      [[ $4 =~ ^-?[0-9]+\.[0-9]{3}$ ]] || fail "unparsed line: $line"
-      value[$2_$3]=$4
-      ;;
-    nets\ * | unrouted\ * | cells\ *)
-      set -- $line
-      [[ $2 =~ ^[0-9]+$ ]] || fail "unparsed line: $line"
-      value[$1]=$2
-      ;;
-    Design\ area\ *)
-      [[ $line =~ ^Design\ area\ ([0-9.]+)\ um\^2\ ([0-9.]+)%\ utilization ]] ||
-        fail "unparsed line: $line"
-      value[area]=${BASH_REMATCH[1]:-}
-      value[utilization]=${BASH_REMATCH[2]:-}
-      ;;
-    die\ *)
-      set -- $line
-      [[ $2 =~ ^[0-9]+\.[0-9]$ && $3 =~ ^[0-9]+\.[0-9]$ ]] || fail "unparsed line: $line"
-      value[die]="$2 x $3"
-      ;;
-    *) ;;
-  esac
-done < <(grep -E '^(slack|nets|unrouted|cells|die|Design area) ' "$work/pnr_sta.log")
-# Take the rising-edge clock latency and skew of each corner
-while read -r corner low high skew; do
-  value[latency_$corner]="min $low, max $high, skew $skew"
-done < <(awk '
-  /^latency_corner / {corner = $2; low = ""; skew = ""; next}
-  corner != "" && low == "" && NF == 3 && $3 == "latency" {low = $1; high = $2; next}
-  corner != "" && low != "" && skew == "" && NF == 2 && $2 == "skew" {skew = $1; print corner, low, high, skew}
-' "$work/pnr_sta.log")
-for key in WC_max WC_min BC_max BC_min nets unrouted cells area utilization die latency_WC latency_BC; do
-  [ -n "${value[$key]:-}" ] || fail "no $key figure in pnr_sta.log"
+for corner in WC BC; do
+  libs=$wc_libs
+  [ "$corner" = BC ] && libs=$bc_libs
+  sta_script "$corner" "$libs" > "$work/pnr_sta_$corner.tcl"
+  echo "pnr: timing 6_final.odb at $corner"
+  openroad -no_splash -no_init -exit "$work/pnr_sta_$corner.tcl" > "$work/pnr_sta_$corner.log" 2>&1 ||
+    { tail -20 "$work/pnr_sta_$corner.log"; exit 1; }
+
+  # Parse every summary line
+  while read -r line; do
+    case "$line" in
+      slack\ *\ m??\ *)
+        set -- $line
+        [[ $4 =~ ^-?[0-9]+\.[0-9]{3}$ ]] || fail "unparsed line: $line"
+        value[$2_$3]=$4
+        ;;
+      latency\ *\ none)
+        set -- $line
+        value[latency_$2_$3]="none in this unit"
+        ;;
+      latency\ *)
+        set -- $line
+        [[ $# = 7 && $4 =~ ^[0-9]+$ && $5 =~ ^-?[0-9.]+$ && $6 =~ ^-?[0-9.]+$ && $7 =~ ^-?[0-9.]+$ ]] ||
+          { fail "unparsed line: $line"; continue; }
+        value[latency_$2_$3]="$5 to $7, mean $6 over $4 pins"
+        ;;
+      nets\ * | unrouted\ * | cells\ *)
+        set -- $line
+        [[ $2 =~ ^[0-9]+$ ]] || fail "unparsed line: $line"
+        value[$1]=$2
+        ;;
+      Design\ area\ *)
+        [[ $line =~ ^Design\ area\ ([0-9.]+)\ um\^2\ ([0-9.]+)%\ utilization ]] ||
+          fail "unparsed line: $line"
+        value[area]=${BASH_REMATCH[1]:-}
+        value[utilization]=${BASH_REMATCH[2]:-}
+        ;;
+      die\ *)
+        set -- $line
+        [[ $2 =~ ^[0-9]+\.[0-9]$ && $3 =~ ^[0-9]+\.[0-9]$ ]] || fail "unparsed line: $line"
+        value[die]="$2 x $3"
+        ;;
+      *) ;;
+    esac
+  done < <(grep -E '^(slack|latency|nets|unrouted|cells|die|Design area) ' "$work/pnr_sta_$corner.log")
+done
+for key in WC_max WC_min BC_max BC_min nets unrouted cells area utilization die \
+  latency_WC_tile latency_WC_flop latency_BC_tile latency_BC_flop; do
+  [ -n "${value[$key]:-}" ] || fail "no $key figure in the timing logs"
 done
 
 # Sum stage runtimes and take the peak memory
@@ -147,8 +176,10 @@ commit=$(cat "$work/commit.txt" 2>/dev/null || echo "not recorded")
   echo "worst hold slack WC (ps): ${value[WC_min]}"
   echo "worst setup slack BC (ps): ${value[BC_max]}"
   echo "worst hold slack BC (ps): ${value[BC_min]}"
-  echo "clock latency WC (ps): ${value[latency_WC]}"
-  echo "clock latency BC (ps): ${value[latency_BC]}"
+  echo "clock arrival at the tiles WC (ps): ${value[latency_WC_tile]}"
+  echo "clock arrival at the flip-flops WC (ps): ${value[latency_WC_flop]}"
+  echo "clock arrival at the tiles BC (ps): ${value[latency_BC_tile]}"
+  echo "clock arrival at the flip-flops BC (ps): ${value[latency_BC_flop]}"
   echo "flow runtime (s): $runtime"
   echo "peak memory of a stage (MB): $((peak / 1024))"
 } | tee "$report"

@@ -45,6 +45,16 @@ export NUM_CORES = 4
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# Clock tree over the memory tiles and the flip-flops together (-no_insertion_delay). By default
+# the tiles get a tree of their own, balanced against the mean of the flip-flop tree with delay
+# buffers. In the result unit that tree drove four or five tiles from each of two buffers over
+# about 300 um of wire, and its tiles were clocked up to 290 ps after the flip-flops that drive
+# their pins. The fakeram Liberty gives its clock pin no insertion delay, so ignoring insertion
+# delay changes no target. The first two arguments are those the flow passes by default, which
+# CTS_ARGS replaces. The macro clustering options act only on more than 10 macro sinks, and
+# -delay_buffer_derate changed nothing at 0 in this OpenROAD build, so neither is set.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+
 # Timing repair runs after clock tree synthesis and after global routing, as the flow does by
 # default. Hold at the ports can be judged only once the clock tree exists.
 export SKIP_CTS_REPAIR_TIMING = 0
@@ -76,9 +86,10 @@ export PLACE_DENSITY = 0.55
 ifeq ($(FHD_UNIT),res)
 export MACRO_PLACE_HALO = 2 2
 # Two host ways of four 256x256 tiles and the 2048x39 result tile in one row of columns, with
-# three 16.2 um channels and 9 um of rows above the macros
-export DIE_AREA = 0 0 206.34 183.60
-export CORE_AREA = 2.16 2.16 204.18 181.44
+# three 16.2 um channels, a 10.8 um band of rows across the middle and 11 um of rows above the
+# macros
+export DIE_AREA = 0 0 206.34 194.40
+export CORE_AREA = 2.16 2.16 204.18 192.24
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 # The left column of macros sits against the core edge, so no pin can reach in from the left
 export PLACE_PINS_ARGS = -exclude left:*

@@ -50,7 +50,7 @@ if {[dict size $flop_clock] == 0} {
 set fallback_pin [lindex [lsort [dict values $flop_clock]] 0]
 
 # Pick the reference pin of one port from the registers at the far end of its paths. A
-# flip-flop is preferred, because the memory clock pins are balanced apart from the flip-flops.
+# flip-flop is preferred, because the register of the neighbouring unit is a flip-flop too.
 proc reference_pin {cells flop_clock macro_clock} {
   set flops {}
   set macros {}

@@ -2,22 +2,32 @@
 
 # Column plans
 #
-# A plan lists columns of macros from the left core edge. Each column gives its orientation, the
-# width of the standard-cell channel before it (um, or "right" to sit against the right core
-# edge) and its macros from bottom to top, each named by a regular expression. Every fakeram pin
-# sits on M4 along the left edge of the tile, so a mirrored (MY) column faces the unmirrored
-# column after it across one channel. The two tiles that one read multiplexer selects between
-# are placed on either side of that channel with their pins at the same height.
+# A plan lists columns of macros from the left core edge. Each column gives the width of the
+# standard-cell channel before it (um, or "right" to sit against the right core edge) and its
+# macros from bottom to top, each as an orientation and a regular expression that names it. Every
+# fakeram pin sits on M4 along the left edge of the tile, so a mirrored (MY or R180) column faces
+# the unmirrored column after it across one channel. The two tiles that one read multiplexer
+# selects between are placed on either side of that channel with their pins at the same height.
+#
+# The upper tile of each stack is flipped about the x axis (R180 or MX), because the clock,
+# enable and address pins sit at the top of a 256x256 tile. Folded this way, the clock pins of
+# the four tiles of one way lie within one channel width of each other, and one clock buffer
+# drives them over a short wire. Unfolded, the clock wire ran up each 170 um column, and the
+# clock reached the nine tiles between 398 and 661 ps at the slow corner.
+#
+# A number between two macros of a column is a gap (um) left below the next one. The 10.8 um
+# band across the middle of the result unit joins its channels, so clock buffers placed between
+# the channels have rows to sit in rather than being pushed off the macros into one channel.
 set plans [dict create]
 dict set plans fhd_res_layout {
-  {MY 0 {{g_way\[0\].*g_tile\[0\]\.g_column\[0\]} {g_way\[0\].*g_tile\[0\]\.g_column\[1\]}}}
-  {R0 16.2 {{g_way\[0\].*g_tile\[1\]\.g_column\[0\]} {g_way\[0\].*g_tile\[1\]\.g_column\[1\]}}}
-  {MY 0 {{g_way\[1\].*g_tile\[0\]\.g_column\[0\]} {g_way\[1\].*g_tile\[0\]\.g_column\[1\]}}}
-  {R0 16.2 {{g_way\[1\].*g_tile\[1\]\.g_column\[0\]} {g_way\[1\].*g_tile\[1\]\.g_column\[1\]}}}
-  {MY 0 {{u_result\.}}}
+  {0 {{MY {g_way\[0\].*g_tile\[0\]\.g_column\[0\]}} 10.8 {R180 {g_way\[0\].*g_tile\[0\]\.g_column\[1\]}}}}
+  {16.2 {{R0 {g_way\[0\].*g_tile\[1\]\.g_column\[0\]}} 10.8 {MX {g_way\[0\].*g_tile\[1\]\.g_column\[1\]}}}}
+  {0 {{MY {g_way\[1\].*g_tile\[0\]\.g_column\[0\]}} 10.8 {R180 {g_way\[1\].*g_tile\[0\]\.g_column\[1\]}}}}
+  {16.2 {{R0 {g_way\[1\].*g_tile\[1\]\.g_column\[0\]}} 10.8 {MX {g_way\[1\].*g_tile\[1\]\.g_column\[1\]}}}}
+  {0 {{MY {u_result\.}}}}
 }
 dict set plans fhd_key_layout {
-  {R0 right {{u_root\.}}}
+  {right {{R0 {u_root\.}}}}
 }
 
 set design $::env(DESIGN_NAME)
@@ -55,12 +65,20 @@ foreach inst [$block getInsts] {
 set x $core_left
 set placed 0
 foreach column [dict get $plans $design] {
-  lassign $column orientation gap patterns
+  lassign $column gap entries
 
   # Find the macros of the column
   set members {}
+  set orientations {}
+  set gaps {}
+  set gap_before 0.0
   set width 0.0
-  foreach pattern $patterns {
+  foreach entry $entries {
+    if {[string is double -strict $entry]} {
+      set gap_before $entry
+      continue
+    }
+    lassign $entry orientation pattern
     set matches {}
     dict for {name inst} $macros {
       if {[regexp -- $pattern $name]} {
@@ -72,6 +90,9 @@ foreach column [dict get $plans $design] {
     }
     set inst [lindex $matches 0]
     lappend members $inst
+    lappend orientations $orientation
+    lappend gaps $gap_before
+    set gap_before 0.0
     set width [expr {max($width, [[$inst getMaster] getWidth] / $microns)}]
   }
 
@@ -84,7 +105,8 @@ foreach column [dict get $plans $design] {
 
   # Stack from the core bottom
   set y $core_bottom
-  foreach inst $members {
+  foreach inst $members orientation $orientations stack_gap $gaps {
+    set y [snap_up [expr {$y + $stack_gap}] $core_bottom $stack_grid]
     place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
     set y [snap_up [expr {$y + [[$inst getMaster] getHeight] / $microns}] $core_bottom $stack_grid]
     incr placed
