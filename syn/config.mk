@@ -53,7 +53,12 @@ export IO_PLACER_V = M5 M7
 # delay changes no target. The first two arguments are those the flow passes by default, which
 # CTS_ARGS replaces. The macro clustering options act only on more than 10 macro sinks, and
 # -delay_buffer_derate changed nothing at 0 in this OpenROAD build, so neither is set.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# Leaf clusters of at most 10 sinks within 20 um, because the ASAP7 clock wire (51 ohm/um) and
+# the 25 fF tile clock pin make a wider leaf net skew its own sinks by over 100 ps. With the
+# flow's choice (20 sinks within 50 um) hold repair after clock tree synthesis in the result
+# unit needed 2,742 buffers, with this one 1,656.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
+                  -sink_clustering_size 10 -sink_clustering_max_diameter 20
 
 # Timing repair runs after clock tree synthesis and after global routing, as the flow does by
 # default. Hold at the ports can be judged only once the clock tree exists.
