@@ -106,6 +106,14 @@ export CORE_AREA = 2.16 2.16 67.50 181.44
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 # The tile sits against the right core edge, so no pin can reach in from the right
 export PLACE_PINS_ARGS = -exclude right:*
+else ifneq ($(filter trie_head trie_tail,$(FHD_UNIT)),)
+export MACRO_PLACE_HALO = 2 2
+# Two 256x256 tiles per level facing each other across a channel, two levels folded into each
+# pair of columns as in the result unit, three pairs, and 11 um of rows at the right for pins
+export DIE_AREA = 0 0 263.52 194.40
+export CORE_AREA = 2.16 2.16 261.36 192.24
+export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
+export PLACE_PINS_ARGS = -exclude left:*
 else
 export CORE_UTILIZATION = 35
 endif

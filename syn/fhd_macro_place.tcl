@@ -26,6 +26,22 @@ dict set plans fhd_res_layout {
   {16.2 {{R0 {g_way\[1\].*g_tile\[1\]\.g_column\[0\]}} 10.8 {MX {g_way\[1\].*g_tile\[1\]\.g_column\[1\]}}}}
   {0 {{MY {u_result\.}}}}
 }
+dict set plans fhd_trie_head_layout {
+  {0 {{MY {g_level\[0\]\..*g_tile\[0\]\.}} 10.8 {R180 {g_level\[1\]\..*g_tile\[0\]\.}}}}
+  {16.2 {{R0 {g_level\[0\]\..*g_tile\[1\]\.}} 10.8 {MX {g_level\[1\]\..*g_tile\[1\]\.}}}}
+  {0 {{MY {g_level\[2\]\..*g_tile\[0\]\.}} 10.8 {R180 {g_level\[3\]\..*g_tile\[0\]\.}}}}
+  {16.2 {{R0 {g_level\[2\]\..*g_tile\[1\]\.}} 10.8 {MX {g_level\[3\]\..*g_tile\[1\]\.}}}}
+  {0 {{MY {g_level\[4\]\..*g_tile\[0\]\.}} 10.8 {R180 {g_level\[5\]\..*g_tile\[0\]\.}}}}
+  {16.2 {{R0 {g_level\[4\]\..*g_tile\[1\]\.}} 10.8 {MX {g_level\[5\]\..*g_tile\[1\]\.}}}}
+}
+dict set plans fhd_trie_tail_layout {
+  {0 {{MY {g_level\[0\]\..*g_tile\[0\]\.}} 10.8 {R180 {g_level\[1\]\..*g_tile\[0\]\.}}}}
+  {16.2 {{R0 {g_level\[0\]\..*g_tile\[1\]\.}} 10.8 {MX {g_level\[1\]\..*g_tile\[1\]\.}}}}
+  {0 {{MY {g_level\[2\]\..*g_tile\[0\]\.}} 10.8 {R180 {g_level\[3\]\..*g_tile\[0\]\.}}}}
+  {16.2 {{R0 {g_level\[2\]\..*g_tile\[1\]\.}} 10.8 {MX {g_level\[3\]\..*g_tile\[1\]\.}}}}
+  {0 {{MY {g_level\[4\]\..*g_tile\[0\]\.}}}}
+  {16.2 {{R0 {g_level\[4\]\..*g_tile\[1\]\.}}}}
+}
 dict set plans fhd_key_layout {
   {right {{R0 {u_root\.}}}}
 }
