@@ -114,6 +114,14 @@ export DIE_AREA = 0 0 263.52 194.40
 export CORE_AREA = 2.16 2.16 261.36 192.24
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 export PLACE_PINS_ARGS = -exclude left:*
+else ifeq ($(FHD_UNIT),acl_lookup)
+export MACRO_PLACE_HALO = 2 2
+# Each ACL bank is two 256x256 tiles side by side in width, folded into one column, and two banks
+# face each other across a channel, in two pairs of columns with 11 um of rows at the right
+export DIE_AREA = 0 0 180.36 194.40
+export CORE_AREA = 2.16 2.16 178.20 192.24
+export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
+export PLACE_PINS_ARGS = -exclude left:*
 else
 export CORE_UTILIZATION = 35
 endif

@@ -15,9 +15,10 @@
 # drives them over a short wire. Unfolded, the clock wire ran up each 170 um column, and the
 # clock reached the nine tiles between 398 and 661 ps at the slow corner.
 #
-# A number between two macros of a column is a gap (um) left below the next one. The 10.8 um
-# band across the middle of the result unit joins its channels, so clock buffers placed between
-# the channels have rows to sit in rather than being pushed off the macros into one channel.
+# A number between two macros of a column is a gap (um) left below the next one. A 10.8 um
+# band across the middle of a folded floorplan joins its channels, so clock buffers placed
+# between the channels have rows to sit in rather than being pushed off the macros into one
+# channel.
 set plans [dict create]
 dict set plans fhd_res_layout {
   {0 {{MY {g_way\[0\].*g_tile\[0\]\.g_column\[0\]}} 10.8 {R180 {g_way\[0\].*g_tile\[0\]\.g_column\[1\]}}}}
@@ -41,6 +42,12 @@ dict set plans fhd_trie_tail_layout {
   {16.2 {{R0 {g_level\[2\]\..*g_tile\[1\]\.}} 10.8 {MX {g_level\[3\]\..*g_tile\[1\]\.}}}}
   {0 {{MY {g_level\[4\]\..*g_tile\[0\]\.}}}}
   {16.2 {{R0 {g_level\[4\]\..*g_tile\[1\]\.}}}}
+}
+dict set plans fhd_acl_lookup_layout {
+  {0 {{MY {g_bank\[0\]\..*g_column\[0\]\.}} 10.8 {R180 {g_bank\[0\]\..*g_column\[1\]\.}}}}
+  {16.2 {{R0 {g_bank\[1\]\..*g_column\[0\]\.}} 10.8 {MX {g_bank\[1\]\..*g_column\[1\]\.}}}}
+  {0 {{MY {g_bank\[2\]\..*g_column\[0\]\.}} 10.8 {R180 {g_bank\[2\]\..*g_column\[1\]\.}}}}
+  {16.2 {{R0 {g_bank\[3\]\..*g_column\[0\]\.}} 10.8 {MX {g_bank\[3\]\..*g_column\[1\]\.}}}}
 }
 dict set plans fhd_key_layout {
   {right {{R0 {u_root\.}}}}

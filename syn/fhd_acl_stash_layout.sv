@@ -1,0 +1,63 @@
+// ACL stash with flat ports
+
+module fhd_acl_stash_layout
+  import fhd_pkg::*;
+  import fhd_acl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slot phase
+    input logic [    PHASE_W-1:0] slot_phase,
+    input logic                   slot_sweep,
+    input logic [SWEEP_ROW_W-1:0] slot_sweep_row,
+
+    // Stash write port and contents
+    input  logic                                                      stash_wr_req,
+    input  logic [       STASH_INDEX_W-1:0]                           stash_wr_index,
+    input  logic [$bits(stash_entry_t)-1:0]                           stash_wr_entry,
+    output logic                                                      stash_wr_ack,
+    output logic [       STASH_ENTRIES-1:0][$bits(stash_entry_t)-1:0] stash_entries,
+
+    // Probe, one cycle after the ACL probe
+    input logic                        probe_valid,
+    input logic [$bits(acl_key_t)-1:0] probe_key,
+    input logic [      ACL_TUPLES-1:0] probe_tuple_active,
+    input logic [          RANGES-1:0] probe_range_hit,
+
+    // Stash winners
+    output logic [STASH_WINNERS-1:0][$bits(acl_candidate_t)-1:0] candidates
+);
+
+  fhd_slot_if slot ();
+  fhd_stash_if stash ();
+
+  acl_candidate_t [STASH_WINNERS-1:0] winners;
+
+  // Drive the unit inputs
+  assign slot.phase = slot_phase;
+  assign slot.sweep = slot_sweep;
+  assign slot.sweep_row = slot_sweep_row;
+
+  // Bring out the stash
+  assign stash.wr_req = stash_wr_req;
+  assign stash.wr_index = stash_wr_index;
+  assign stash.wr_entry = stash_wr_entry;
+  assign stash_wr_ack = stash.wr_ack;
+  assign stash_entries = stash.entries;
+
+  assign candidates = winners;
+
+  fhd_acl_stash u_stash (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot(slot),
+      .stash(stash),
+      .probe_valid(probe_valid),
+      .key(acl_key_t'(probe_key)),
+      .tuple_active(probe_tuple_active),
+      .range_hit(probe_range_hit),
+      .candidates(winners)
+  );
+
+endmodule
