@@ -45,6 +45,21 @@ export NUM_CORES = 4
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# Clock tree over the memory tiles and the flip-flops together (-no_insertion_delay). By default
+# the tiles get a tree of their own, balanced against the mean of the flip-flop tree with delay
+# buffers. In the result unit that tree drove four or five tiles from each of two buffers over
+# about 300 um of wire, and its tiles were clocked up to 290 ps after the flip-flops that drive
+# their pins. The fakeram Liberty gives its clock pin no insertion delay, so ignoring insertion
+# delay changes no target. The first two arguments are those the flow passes by default, which
+# CTS_ARGS replaces. The macro clustering options act only on more than 10 macro sinks, and
+# -delay_buffer_derate changed nothing at 0 in this OpenROAD build, so neither is set.
+# Leaf clusters of at most 10 sinks within 20 um, because the ASAP7 clock wire (51 ohm/um) and
+# the 25 fF tile clock pin make a wider leaf net skew its own sinks by over 100 ps. With the
+# flow's choice (20 sinks within 50 um) hold repair after clock tree synthesis in the result
+# unit needed 2,742 buffers, with this one 1,656.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
+                  -sink_clustering_size 10 -sink_clustering_max_diameter 20
+
 # Timing repair runs after clock tree synthesis and after global routing, as the flow does by
 # default. Hold at the ports can be judged only once the clock tree exists.
 export SKIP_CTS_REPAIR_TIMING = 0
@@ -76,9 +91,10 @@ export PLACE_DENSITY = 0.55
 ifeq ($(FHD_UNIT),res)
 export MACRO_PLACE_HALO = 2 2
 # Two host ways of four 256x256 tiles and the 2048x39 result tile in one row of columns, with
-# three 16.2 um channels and 9 um of rows above the macros
-export DIE_AREA = 0 0 206.34 183.60
-export CORE_AREA = 2.16 2.16 204.18 181.44
+# three 16.2 um channels, a 10.8 um band of rows across the middle and 11 um of rows above the
+# macros
+export DIE_AREA = 0 0 206.34 194.40
+export CORE_AREA = 2.16 2.16 204.18 192.24
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 # The left column of macros sits against the core edge, so no pin can reach in from the left
 export PLACE_PINS_ARGS = -exclude left:*
@@ -90,6 +106,22 @@ export CORE_AREA = 2.16 2.16 67.50 181.44
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 # The tile sits against the right core edge, so no pin can reach in from the right
 export PLACE_PINS_ARGS = -exclude right:*
+else ifneq ($(filter trie_head trie_tail,$(FHD_UNIT)),)
+export MACRO_PLACE_HALO = 2 2
+# Two 256x256 tiles per level facing each other across a channel, two levels folded into each
+# pair of columns as in the result unit, three pairs, and 11 um of rows at the right for pins
+export DIE_AREA = 0 0 263.52 194.40
+export CORE_AREA = 2.16 2.16 261.36 192.24
+export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
+export PLACE_PINS_ARGS = -exclude left:*
+else ifeq ($(FHD_UNIT),acl_lookup)
+export MACRO_PLACE_HALO = 2 2
+# Each ACL bank is two 256x256 tiles side by side in width, folded into one column, and two banks
+# face each other across a channel, in two pairs of columns with 11 um of rows at the right
+export DIE_AREA = 0 0 180.36 194.40
+export CORE_AREA = 2.16 2.16 178.20 192.24
+export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
+export PLACE_PINS_ARGS = -exclude left:*
 else
 export CORE_UTILIZATION = 35
 endif
