@@ -12,11 +12,15 @@ module fhd_acl_stash_layout
     input logic                   slot_sweep,
     input logic [SWEEP_ROW_W-1:0] slot_sweep_row,
 
-    // Stash write port and contents
+    // Stash write and read ports and contents
     input  logic                                                      stash_wr_req,
     input  logic [       STASH_INDEX_W-1:0]                           stash_wr_index,
     input  logic [$bits(stash_entry_t)-1:0]                           stash_wr_entry,
     output logic                                                      stash_wr_ack,
+    input  logic                                                      stash_rd_req,
+    input  logic [       STASH_INDEX_W-1:0]                           stash_rd_index,
+    output logic                                                      stash_rd_valid,
+    output logic [   $bits(acl_rule_t)-1:0]                           stash_rd_rule,
     output logic [       STASH_ENTRIES-1:0][$bits(stash_entry_t)-1:0] stash_entries,
 
     // Probe, one cycle after the ACL probe
@@ -44,6 +48,10 @@ module fhd_acl_stash_layout
   assign stash.wr_index = stash_wr_index;
   assign stash.wr_entry = stash_wr_entry;
   assign stash_wr_ack = stash.wr_ack;
+  assign stash.rd_req = stash_rd_req;
+  assign stash.rd_index = stash_rd_index;
+  assign stash_rd_valid = stash.rd_valid;
+  assign stash_rd_rule = stash.rd_rule;
   assign stash_entries = stash.entries;
 
   assign candidates = winners;

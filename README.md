@@ -57,7 +57,7 @@ make capacity     # route capacity runs at CAPACITY_SCALE percent of the rated t
 make planted      # deliberate test bugs for the result-order checks (outside CI)
 ```
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys with abc, yices and bitwuzla, Icarus Verilog for `make gate`, and OpenROAD-flow-scripts in `$FLOW_HOME` for `make synth` and `make pnr`. The define `FHD_REDUCED` selects the reduced-size build (512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers), which keeps the logic of every unit and is used only for layout and the gate-level checks. The define `FHD_FORMAL`, passed only by the ACL findability proofs together with `FHD_REDUCED`, shrinks the ACL update engine's tables further (two tuples of 10 rows, a 2-entry stash, a cuckoo search of at most 16 reads and 4 moves) and leaves its logic unchanged. The define `FHD_FORMAL_MOVE`, passed together with `FHD_FORMAL` only by the move proofs, cuts the ACL to one tuple of two rows per way and the cuckoo search to 4 reads and 2 moves, the smallest size at which an insert must move a rule, and also leaves the logic unchanged.
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys with abc, yices and bitwuzla, Icarus Verilog for `make gate`, and OpenROAD-flow-scripts in `$FLOW_HOME` for `make synth` and `make pnr`. The define `FHD_REDUCED` selects the reduced-size build (512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers), which keeps the logic of every unit. It is used for layout, the gate-level checks and a second top-level testbench (`make tb-reduced`), on which the allocator's merge tests run against small pools. The define `FHD_FORMAL`, passed only by the ACL findability proofs together with `FHD_REDUCED`, shrinks the ACL update engine's tables further (two tuples of 10 rows, a 2-entry stash, a cuckoo search of at most 16 reads and 4 moves) and leaves its logic unchanged. The define `FHD_FORMAL_MOVE`, passed together with `FHD_FORMAL` only by the move proofs, cuts the ACL to one tuple of two rows per way and the cuckoo search to 4 reads and 2 moves, the smallest size at which an insert must move a rule, and also leaves the logic unchanged.
 
 ## Measured results
 
@@ -138,7 +138,8 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Formal, route fence: `fhd_rupd_fence_long` runs the fence property to depth 44, where a split and a merge into a regular node publish (`fhd_rupd_reach_long`), with no assumption on what the node memories return. A merge through a surviving ancestor was not reached within 44 steps.
 - Formal, ACL findability through a cuckoo move: findability is checked at the `FHD_FORMAL_MOVE` sizes by `fhd_aupd_pair_findable_long` to a depth of 36, which holds the whole move of its cover trace (`fhd_aupd_pair_reach_long`, the rule cleared from way 0 at step 33). That proof did not complete: steps 27, 28 and 32 to 35 were not checked, which include the steps at which the two writes of the move take effect in the cover trace (27 and 34), and the steps that did pass were checked in separate runs rather than in one run of the job. The proof is bounded and narrow. It follows one insert that can succeed only by moving the followed rule one step, from a start table that its .sby file narrows, with rules that differ by their DSCP key alone. Two-step moves, a move stretched past step 35 by withheld grants, and commands after the first are not covered. No unbounded proof was reached: k-induction would need a depth past the longest command, and past step 20 each step took the solvers several minutes. The jobs at the `FHD_FORMAL` sizes below were last run before the stash gained its read port and were not rerun.
 - Formal, ACL findability: through a spill, findability is proved to depth 27 (`fhd_aupd_spill_findable_long`), but only from that job's narrowed start table and first command. At the `FHD_FORMAL` sizes a move is shown only as a cover (`fhd_aupd_move_reach_long`, reached by step 39): the proof to depth 40 did not complete, because bitwuzla passed 4 GB at step 24 and yices stalled at step 2. The general job `fhd_aupd_findable_long` stays at depth 19 (it passes on this harness in 1,370 s), and its cover job `fhd_aupd_reach_long` gave no result within an hour on this harness. All run outside CI under `make formal-long`, and copy before clear is otherwise checked by the assertions of `fhd_aupd_chk` and `fhd_aupd_formal_chk` in simulation. The harness cuts the free map's reset by a netlist edit, so a restructured `fhd_aupd_free_map` breaks the jobs loudly.
-- Formal: the allocator ownership proofs stay bounded (depth 12 in `make formal`, 14 in `make formal-long`), follow one pool and model six link words. abc pdr gave no result in 12 minutes and no inductive invariant was found.
+- Formal, allocator: the ownership proofs stay bounded (fhd_alloc_own to depth 12, fhd_alloc_own_node to depth 20 in `make formal`) and follow one pool. At depth 20 the node-pool proof does not reach a merging release, so merging and the tag properties are checked only in simulation (`fhd_alloc_chk`, the allocator bench and the merge tests); depth 24 gave no result in about 40 minutes, and `fhd_alloc_own_long` (depth 20) has not run. The two faults found by reading the merging allocator (a read past the pool's last row, and a read below the lowest reserve block into the bump region) were not found by any proof or committed test before they were fixed.
+- Mutants: the five rows drawn on the allocator module that the per-pool allocators replaced left the table because their lines are gone, and no rows have been drawn on the new allocator's lines yet.
 - `fhd_aupd_formal_chk` follows IPv4 rules only, one at a time, because an IPv6 rule spans two tuples. Of the table checks that the move proof makes at idle, it checks in simulation only that every IPv4 rule and every stash entry is written with its own buckets. That no rule is stored twice is checked by the proofs alone.
 - Result order: with the route fence forced open, the review's sequences (a node, host or ACL write followed by a /0 replace) are not caught, because their two writes meet the lookup offsets exactly and no lookup straddles them. Only a range-checker write ahead of the replace shows that fault (publish_fence). The host and ACL engine's fence cannot be seen at the ports at all, because its memories are read before every route memory, so it rests on `fhd_ctl_chk` and the `fhd_ctl_order` proof.
 - The deferred-free queue's room gate is tested in the allocator unit bench and proved by `fhd_alloc_defer_room`. A top-level test cannot fill the queue, because deletes publish at most twice per 64 cycles, so defer_stress shows only balanced pools.
