@@ -90,7 +90,8 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Worst setup slack at the slow corner, 360 MHz, after full-size synthesis and before placement, data pins | 0 or more | +1,133 ps, total negative slack 0, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make synth` |
 | Cells after full-size synthesis, including SRAM macros | | 800,796, of which 619 macros (555 fakeram7_2048x39, 64 fakeram7_256x256). By unit: fhd_acl 330,982, fhd_aupd 191,803, fhd_alloc 64,160, fhd_key 61,115, fhd_rupd 58,598, fhd_trie 58,426, fhd_res 19,617, fhd_ctl 12,730. The ten largest modules without their kept submodules: fhd_acl_stash 241,160, fhd_alloc 54,964, fhd_aupd_rows 50,458, fhd_aupd_stash_scan 49,027, fhd_aupd_free_map 30,200, fhd_acl_match 28,228, fhd_aupd_search 25,953, fhd_rupd 24,369, fhd_key_cfg 19,302, fhd_aupd 16,438 | `make synth` |, on the RTL before the merging allocator, the stash read port and the skip-row bound
 | Run time and peak memory of full-size synthesis | | 2 h 1 min wall on a machine shared with other work (about 3,380 s of CPU), peak 3.0 GB | `make synth` |
-| Layout at 360 MHz, both corners | every net routed, no DRC, no negative slack | not passed (see known issues) | `make pnr FHD_UNIT=...` |
+| Layout of fhd_res at 360 MHz, reduced size, both corners | every net routed, no DRC, no negative slack | passes: 8,797 cells after synthesis with 9 tiles, 27,979 um2 of cells (73 percent of the core, die 206 by 194 um), 0 of 15,328 nets unrouted, 0 router DRC violations, setup +573.2 ps at WC and +860.3 ps at BC, hold +30.7 ps at WC and +5.1 ps at BC. Clock arrival at WC: tiles 279.0 to 330.1 ps (mean 294.5), flip-flops 228.2 to 384.7 ps (mean 297.9); at BC: tiles 173.4 to 239.7 (mean 188.7), flip-flops 144.2 to 262.6 (mean 192.7). 8,227 s, 8.6 GB | `make pnr FHD_UNIT=res` |
+| Layout of the other units | as above | not run to the end (see known issues) | `make pnr FHD_UNIT=...` |
 | Gate-level top-level test of the whole reduced netlist | passes | smoke 1 passes (5,225 checks) and random 1 passes (196,771 checks: 92,338 lookups and 2,000 commands), every unit in gates, in Verilator with one library per netlist block, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make gate` |
 | Gate-level top-level test with one unit's netlist | passes | random 1 passes (209,631 checks) with the netlist of fhd_res, fhd_ctl or fhd_key in place of its RTL, on RTL before skip rows in the update engine | `make gate FHD_UNIT=res`, `ctl`, `key` |
 | Gate-level reset from unknown state, whole reduced netlist | every control output known after reset | passes: every control output low in reset and known in each of 3,000 cycles after it, `key_ready` up 2,047 cycles after reset, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make gate` (reset, Icarus) |
@@ -130,8 +131,8 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Allocator timing: the unit wrapper of fhd_alloc misses 360 MHz at the slow corner after synthesis by 15 ps (total negative slack -21 ps, data pins) on a path from the route engine's size class through a node pool's address selection to its memory request, with 833 ps of port delay on each side (`make pnr-synth FHD_UNIT=alloc`). The whole reduced and full-size builds have not been synthesized since the change.
 - A delete that draws a reserve block in a pool other than the one of the array it copies (a skip row merge that copies a surviving node into a fresh one-row block) marks no block for the refill, so that reserve class stays empty. `fhd_alloc_chk` asserts that a refill finds its class empty, and no test has reached this case.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
-- Layout (`make pnr FHD_UNIT=...`) has not passed after three attempts on fhd_res and two on fhd_ctl. The latest fhd_res run, with a floorplan sized around its macros (206 by 184 um), stopped in clock tree synthesis: the clock reaches the host table tiles about 290 ps after the flip-flops that drive their request pins at both corners, and hold repair reached its buffer limit after 3,104 buffers with 1,582 endpoints still failing hold (worst -146.0 ps), all at the tiles' data, address and enable pins. The best figures remain those of the earlier runs on their global-route databases (fhd_res setup +519.1 ps at WC and +914.2 ps at BC, hold +26.8 and +0.1 ps; fhd_ctl setup +774.0 and +932.5 ps, hold +54.2 and +32.8 ps), whose detailed routing did not finish before the machine ran out of memory, so there are no routed slack, DRC or unrouted-net figures. The port delays now follow the clock latency of each port's own capturing or launching register, and no run has measured them after clock tree synthesis. The router's memory is attributed, from the logs of those runs and not from a finished route, to the die area set by the macros in fhd_res (282 um square at 35 percent utilization, 4.9 million power vias) and to the crowded pin edge of fhd_ctl (71 percent of the pin slots).
-- Layout not attempted: fhd_key (its floorplan is in `syn/config.mk`) and the units past 40,000 cells at reduced size. Split by submodule, fhd_alloc's own logic (52,326 cells) and fhd_aupd's row store (41,588 cells) would still be past 40,000, and no submodule wrappers exist. These counts come from RTL before the skip-row update engine.
+- Layout: only fhd_res has been laid out clean. Its tiles and flip-flops share one clock tree (`-no_insertion_delay`, leaf groups of at most 10 sinks within 20 um, the upper tile of each stack flipped so a way's clock and address pins meet, and a band of rows joining the two channels, all in `syn/config.mk` and `syn/fhd_macro_place.tcl`), yet the flip-flop tree still spreads about 160 ps at WC, the flow inserted 1,656 hold buffers after clock tree synthesis and 285 after global routing, and hold at BC is +5.1 ps against the tiles' 50 ps hold time. fhd_ctl was started with the same settings and stopped unfinished when the session ended. The earlier fhd_ctl runs did not finish detailed routing (best global-route figures: setup +774.0 ps at WC and +932.5 ps at BC, hold +54.2 and +32.8 ps).
+- Layout not run: fhd_key, the two halves of fhd_trie (levels 0 to 5, 24,355 cells with 12 tiles, and levels 6 to 10 with the best-match register, 22,552 cells with 10 tiles; `syn/fhd_trie_head_layout.sv` and `syn/fhd_trie_tail_layout.sv`), the two parts of fhd_acl (the stash alone and the rest; their wrappers have only been elaborated), and the three parts of fhd_aupd (`syn/fhd_aupd_rows_layout.sv` 39,629 cells, `fhd_aupd_path_layout.sv` 31,775 and `fhd_aupd_stash_scan_layout.sv` 4,436, leaving about 12,500 cells of fhd_aupd's own logic, sequencer and hashes unwrapped). fhd_alloc (80,339 cells) and fhd_rupd are not split yet. The trie and ACL wrappers repeat a little wiring from their units, so they can drift from the RTL. The fhd_aupd rows part has 8,603 port bits, far more than the pin edge that crowded fhd_ctl.
 - Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 5, two groups over 15 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 171 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists, and the design guide gives only tile-outline estimates.
 - Full-size synthesis (`make synth`) took 2 h 1 min of wall time on a machine shared with other work, over an hour.
 - Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, and only seed 1 of smoke and random has run on it, so X propagation is checked only by the Icarus reset run. `make gate` builds its 22 block libraries one after another, about 32 minutes on a shared 8-core machine. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL and were not repeated.
