@@ -67,8 +67,8 @@ The figures below were measured in this repository's own runs. Each names the ma
 | --- | --- | --- | --- |
 | Lookup rate | 297.6 Mpps | 300.0 Mpps: over 200,000 keys at 5 of 6 cycles, no result differing from the model | `make test` (linerate) |
 | Lookup latency | 44 cycles or less | 44 cycles on every result of every test | `make test` |
-| Route update time at full lookup load | mean 400, max 2,000 cycles | mean 123, max 674 over 1,000 updates | `make test` (route_latency) |
-| Update of a full 127-entry level-7 result array | 2,000 cycles | 1,591 cycles | `make test` (route_wide_array) |
+| Route update time at full lookup load | mean 400, max 2,000 cycles | mean 123, max 668 over 1,000 updates | `make test` (route_latency) |
+| Update of a full 127-entry level-7 result array | 2,000 cycles | 1,585 cycles, on the merging allocator before its two release-read fixes (not rerun since) | `make test` (route_wide_array) |
 | Update of a full 127-entry level-10 result array | 2,000 cycles | 1,604 cycles | `make test` (route_corners) |
 | ACL slot occupancy at the first stash spill, 8 IPv4 tuples | 85% | 87.3% (85.7% lowest over seeds 1 to 3 of the unit fill) | `make test` (acl_occupancy; dv/unit/aupd) |
 | ACL slot occupancy at the first stash spill, 4 IPv6 tuples | 85% | 86.8% (86.5% lowest over seeds 1 to 3 of the unit fill) | `make test` (acl_occupancy; dv/unit/aupd) |
@@ -82,9 +82,9 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Skip row split and merge time at full lookup load | within the update limits | inserts that split a skip row mean 111.7, max 168 cycles (692); deletes that merged a chain mean 95.7, max 135 cycles (271); all 16,384 updates mean 229.4, max 624, at 25 percent of the rated table in random order with 8,192 churn pairs and no refusal | `make capacity CAPACITY_SCALE=25 CAPACITY_TESTS=capacity_churn` |
 | Line and branch coverage of the RTL | 90% each | line 99.6% (473 of 475), branch 99.3% (667 of 672), every cover point bin hit (cg_skip 17 of 17 included) | `make coverage` |
 | Formal proofs | | 7 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68; 3 deeper jobs outside CI (see below) | `make formal` |
-| RTL mutants | every row killed or waived, at most two waived | 32 of 32 killed, none waived, in one pass of 1,969 s within the CI run below | `make mutants` |
+| RTL mutants | every row killed or waived, at most two waived | 32 rows in the table after the allocator module's five rows left with their lines. Before the merges, on their own branch, 34 rows were killed and m16 waived (the module of m16 has since been replaced). The clean-clone run of the current table had killed its first 8 rows (m03, m04, m07, m13, m26, m30, m32, m36) with none surviving when the work landed, and had not finished | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught (`early_publish` and `short_fence` by publish_fence, the latter by the floor check; `short_copy` and `early_reuse` by result_order) | `make planted` |
-| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 32 min 49 s on 8 cores, in four lanes, beside one deeper proof: 63 top-level and unit runs, 7 proofs, 32 mutants. The lanes took 1,085 s (lint, elab, formal), 1,728 s (test), 1,835 s (coverage) and 1,969 s (mutants) | `bash .ci/run` |
+| CI run on a clean clone | 120 minutes, aim 30 | started from the landed RTL on a machine shared with a layout run and other builds: lint passed in 112 s, elab in 805 s (two Yosys processes), formal in 463 s (7 proofs). When the work landed after 53 minutes, test had passed every one of its first 39 runs (the four unit benches, the route update bench built once with coverage, and the 15 allocator merge tests on the reduced bench among them), and coverage and mutants were still running. No figure for the whole run exists | `bash .ci/run` |
 | Cells after synthesis of the reduced-size build, including SRAM macros | | 343,207, of which 40 macros; fhd_aupd 89,119, fhd_alloc 63,426, fhd_rupd 58,439, fhd_trie 46,216, fhd_acl 44,957, fhd_key 16,424, fhd_ctl 12,811, fhd_res 8,475 | `make pnr-synth` |, on the RTL before the merging allocator, the stash read port and the skip-row bound
 | Worst setup slack at the slow corner, 360 MHz, after synthesis and before placement, data pins, reduced-size build | 0 or more | +1,140 ps, total negative slack 0, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make pnr-synth` |
 | Worst setup slack at the slow corner, 360 MHz, after full-size synthesis and before placement, data pins | 0 or more | +1,133 ps, total negative slack 0, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make synth` |
@@ -150,4 +150,4 @@ Each line is a failing check, a missed target, or a part not yet built.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - Seed coverage: beyond the seeds of `make test`, the randomized tests ran on seeds 11 to 29 for the short ones, six seeds for the long ones and two for capacity_small (186 runs, no failure). result_order and cuckoo_full make the same checks on every seed, because their seeds change only addresses.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows, not a host table of 32,768 routes, and the pool-8 fill of soak_refusals runs without lookup traffic.
-- CI time: the clean-clone `bash .ci/run` took 32 min 49 s, over the aim of 30 minutes. The mutant lane is the longest, and two of its rows (m11, m12) rebuild the whole route update bench, which generates about 120 MB of C++. `make elab` takes 12 minutes in one Yosys process.
+- CI time: no clean-clone `bash .ci/run` of the landed tree has finished. The last complete one took 32 min 49 s, over the aim of 30 minutes, on earlier RTL. `make elab` now runs the full and the reduced build in two Yosys processes and the route update bench is built once per run, but the suite gained a second top-level testbench (the reduced build, about 6.5 minutes with 2 jobs) and 15 runs, and the mutant lane is still the longest.
