@@ -81,7 +81,7 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Churn after that load: 32,768 delete and insert pairs at full lookup load | no refusal | Replay of the merging allocator at the declared sizes: no refusal on table seeds 1, 2 and 3. The block itself has not run it at full scale with merging; before merging it refused 17,306 of the 32,768 inserts (update time mean 201.9, max 649 cycles) | `make capacity CAPACITY_TESTS=capacity_churn CAPACITY_ARGS=+replay` |
 | Skip row split and merge time at full lookup load | within the update limits | inserts that split a skip row mean 111.7, max 168 cycles (692); deletes that merged a chain mean 95.7, max 135 cycles (271); all 16,384 updates mean 229.4, max 624, at 25 percent of the rated table in random order with 8,192 churn pairs and no refusal | `make capacity CAPACITY_SCALE=25 CAPACITY_TESTS=capacity_churn` |
 | Line and branch coverage of the RTL | 90% each | line 99.6% (473 of 475), branch 99.3% (667 of 672), every cover point bin hit (cg_skip 17 of 17 included) | `make coverage` |
-| Formal proofs | | 7 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68; 3 deeper jobs outside CI (see below) | `make formal` |
+| Formal proofs | | 7 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 (fhd_alloc_own 12, fhd_alloc_own_node 20, fhd_rupd_fence 28, fhd_alloc_release 68); 11 deeper jobs run outside CI under `make formal-long` (see below) | `make formal` |
 | RTL mutants | every row killed or waived, at most two waived | 32 rows in the table after the allocator module's five rows left with their lines. Before the merges, on their own branch, 34 rows were killed and m16 waived (the module of m16 has since been replaced). The clean-clone run of the current table had killed its first 8 rows (m03, m04, m07, m13, m26, m30, m32, m36) with none surviving when the work landed, and had not finished | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught (`early_publish` and `short_fence` by publish_fence, the latter by the floor check; `short_copy` and `early_reuse` by result_order) | `make planted` |
 | CI run on a clean clone | 120 minutes, aim 30 | started from the landed RTL on a machine shared with a layout run and other builds: lint passed in 112 s, elab in 805 s (two Yosys processes), formal in 463 s (7 proofs). When the work landed after 53 minutes, test had passed every one of its first 39 runs (the four unit benches, the route update bench built once with coverage, and the 15 allocator merge tests on the reduced bench among them), and coverage and mutants were still running. No figure for the whole run exists | `bash .ci/run` |
