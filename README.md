@@ -82,9 +82,9 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Skip row split and merge time at full lookup load | within the update limits | inserts that split a skip row mean 111.7, max 168 cycles (692); deletes that merged a chain mean 95.7, max 135 cycles (271); all 16,384 updates mean 229.4, max 624, at 25 percent of the rated table in random order with 8,192 churn pairs and no refusal | `make capacity CAPACITY_SCALE=25 CAPACITY_TESTS=capacity_churn` |
 | Line and branch coverage of the RTL | 90% each | line 99.6% (473 of 475), branch 99.3% (667 of 672), every cover point bin hit (cg_skip 17 of 17 included) | `make coverage` |
 | Formal proofs | | 7 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 (fhd_alloc_own 12, fhd_alloc_own_node 20, fhd_rupd_fence 28, fhd_alloc_release 68); 11 deeper jobs run outside CI under `make formal-long` (see below) | `make formal` |
-| RTL mutants | every row killed or waived, at most two waived | 32 rows in the table after the allocator module's five rows left with their lines. Before the merges, on their own branch, 34 rows were killed and m16 waived (the module of m16 has since been replaced). The clean-clone run of the current table had killed its first 8 rows (m03, m04, m07, m13, m26, m30, m32, m36) with none surviving when the work landed, and had not finished | `make mutants` |
+| RTL mutants | every row killed or waived, at most two waived | 32 rows in the table after the allocator module's five rows left with their lines. Before the merges, on their own branch, 34 rows were killed and m16 waived (the module of m16 has since been replaced). The clean-clone run of the current table had killed its first 10 rows (m03, m04, m07, m13, m26, m30, m32, m36, m01, m02) with none surviving when the work landed, and had not finished | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught (`early_publish` and `short_fence` by publish_fence, the latter by the floor check; `short_copy` and `early_reuse` by result_order) | `make planted` |
-| CI run on a clean clone | 120 minutes, aim 30 | started from the landed RTL on a machine shared with a layout run and other builds: lint passed in 112 s, elab in 805 s (two Yosys processes), formal in 463 s (7 proofs). When the work landed after 53 minutes, test had passed every one of its first 39 runs (the four unit benches, the route update bench built once with coverage, and the 15 allocator merge tests on the reduced bench among them), and coverage and mutants were still running. No figure for the whole run exists | `bash .ci/run` |
+| CI run on a clean clone | 120 minutes, aim 30 | started from the landed RTL on a machine shared with a layout run and other builds: lint passed in 112 s, elab in 805 s (two Yosys processes), formal in 463 s (7 proofs). test passed in 3,528 s (79 runs, 0 failed, the route update bench built once with coverage and the 15 allocator merge tests on the reduced bench among them). When the work landed, after 62 minutes, coverage and mutants were still running, so no figure for the whole run exists | `bash .ci/run` |
 | Cells after synthesis of the reduced-size build, including SRAM macros | | 343,207, of which 40 macros; fhd_aupd 89,119, fhd_alloc 63,426, fhd_rupd 58,439, fhd_trie 46,216, fhd_acl 44,957, fhd_key 16,424, fhd_ctl 12,811, fhd_res 8,475 | `make pnr-synth` |, on the RTL before the merging allocator, the stash read port and the skip-row bound
 | Worst setup slack at the slow corner, 360 MHz, after synthesis and before placement, data pins, reduced-size build | 0 or more | +1,140 ps, total negative slack 0, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make pnr-synth` |
 | Worst setup slack at the slow corner, 360 MHz, after full-size synthesis and before placement, data pins | 0 or more | +1,133 ps, total negative slack 0, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make synth` |
