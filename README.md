@@ -131,7 +131,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Allocator timing: the unit wrapper of fhd_alloc misses 360 MHz at the slow corner after synthesis by 15 ps (total negative slack -21 ps, data pins) on a path from the route engine's size class through a node pool's address selection to its memory request, with 833 ps of port delay on each side (`make pnr-synth FHD_UNIT=alloc`). The whole reduced and full-size builds have not been synthesized since the change.
 - A delete that draws a reserve block in a pool other than the one of the array it copies (a skip row merge that copies a surviving node into a fresh one-row block) marks no block for the refill, so that reserve class stays empty. `fhd_alloc_chk` asserts that a refill finds its class empty, and no test has reached this case.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
-- Layout: only fhd_res has been laid out clean. Its tiles and flip-flops share one clock tree (`-no_insertion_delay`, leaf groups of at most 10 sinks within 20 um, the upper tile of each stack flipped so a way's clock and address pins meet, and a band of rows joining the two channels, all in `syn/config.mk` and `syn/fhd_macro_place.tcl`), yet the flip-flop tree still spreads about 160 ps at WC, the flow inserted 1,656 hold buffers after clock tree synthesis and 285 after global routing, and hold at BC is +5.1 ps against the tiles' 50 ps hold time. fhd_ctl was started with the same settings and stopped unfinished when the session ended. The earlier fhd_ctl runs did not finish detailed routing (best global-route figures: setup +774.0 ps at WC and +932.5 ps at BC, hold +54.2 and +32.8 ps).
+- Layout: only fhd_res has been laid out clean. Its tiles and flip-flops share one clock tree (`-no_insertion_delay`, leaf groups of at most 10 sinks within 20 um, the upper tile of each stack flipped so a way's clock and address pins meet, and a band of rows joining the two channels, all in `syn/config.mk` and `syn/fhd_macro_place.tcl`), yet the flip-flop tree still spreads about 160 ps at WC, the flow inserted 1,656 hold buffers after clock tree synthesis and 285 after global routing, and hold at BC is +5.1 ps against the tiles' 50 ps hold time. fhd_ctl was started with the same settings and stopped before it finished, to free the machine. The earlier fhd_ctl runs did not finish detailed routing (best global-route figures: setup +774.0 ps at WC and +932.5 ps at BC, hold +54.2 and +32.8 ps).
 - Layout not run: fhd_key, the two halves of fhd_trie (levels 0 to 5, 24,355 cells with 12 tiles, and levels 6 to 10 with the best-match register, 22,552 cells with 10 tiles; `syn/fhd_trie_head_layout.sv` and `syn/fhd_trie_tail_layout.sv`), the two parts of fhd_acl (the stash alone and the rest; their wrappers have only been elaborated), and the three parts of fhd_aupd (`syn/fhd_aupd_rows_layout.sv` 39,629 cells, `fhd_aupd_path_layout.sv` 31,775 and `fhd_aupd_stash_scan_layout.sv` 4,436, leaving about 12,500 cells of fhd_aupd's own logic, sequencer and hashes unwrapped). fhd_alloc (80,339 cells) and fhd_rupd are not split yet. The trie and ACL wrappers repeat a little wiring from their units, so they can drift from the RTL. The fhd_aupd rows part has 8,603 port bits, far more than the pin edge that crowded fhd_ctl.
 - Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 5, two groups over 15 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 171 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists, and the design guide gives only tile-outline estimates.
 - Full-size synthesis (`make synth`) took 2 h 1 min of wall time on a machine shared with other work, over an hour.
