@@ -876,7 +876,7 @@ class fhd_test_capacity extends fhd_test_base;
     show_progress("churn pairs", pairs, pairs);
   endtask
 
-  // Per-pool table: declared words, peak use, free and stranded words
+  // Per-pool table: declared words, peak use, free and listed words
   task report_pools(string label);
     longint free_words[CapacityPools];
     longint in_use[CapacityPools];
@@ -918,8 +918,7 @@ class fhd_test_capacity extends fhd_test_base;
     $display("Words per pool. peak use: POOL_FREE after reset less its lowest of %0d samples.",
              samples);
     $display("needed: live arrays at their size classes. high water and listed: testbench shadow");
-    $display("of the words taken from the never-used region and of the class free lists, whose");
-    $display("words are stranded because free blocks never merge.");
+    $display("of the words taken from the never-used region and of the words on the free lists.");
     $display("sized: peak use plus reserve plus the largest block of one update (level 0 fixed).");
     $display(
         "pool  declared  reserve  peak use  in use    free   needed  high water   listed     sized");
@@ -954,7 +953,7 @@ class fhd_test_capacity extends fhd_test_base;
     $fflush();
   endtask
 
-  // Refusals by pool and by prefix length, and the free and stranded words per pool
+  // Refusals by pool and by prefix length, and the free and listed words per pool
   function void report_refusals(string label, longint free_words[CapacityPools]);
     $display("== NO_SPACE refusals by pool, %s ==", label);
     if (phase_refusals == 0) $display("No refusal in this phase.");
@@ -990,12 +989,12 @@ class fhd_test_capacity extends fhd_test_base;
       $display("%s: %0d refused%s", f ? "IPv6" : "IPv4", total, text);
     end
     $display("");
-    $display("== Free and stranded words per pool, %s ==", label);
-    $display("free: POOL_FREE. stranded: free words on the class lists of the shadow, which serve");
-    $display("only their own class or a smaller one. never used: the rest of POOL_FREE.");
+    $display("== Free and listed words per pool, %s ==", label);
+    $display("free: POOL_FREE. listed: free words on the free lists of the shadow. never used: the");
+    $display("rest of POOL_FREE.");
     if (!first_refusal_seen) begin
       $display("No refusal in this phase.");
-      $display("pool    free now  stranded  never used");
+      $display("pool    free now    listed  never used");
       for (int p = 0; p < CapacityPools; p++)
       $display(
           "%4d  %10d  %8d  %10d",
@@ -1010,7 +1009,7 @@ class fhd_test_capacity extends fhd_test_base;
       );
     end else begin
       $display(
-          "pool  free at first refusal  stranded  never used    free now  stranded  never used");
+          "pool  free at first refusal    listed  never used    free now    listed  never used");
       for (int p = 0; p < CapacityPools; p++)
       $display(
           "%4d  %21d  %8d  %10d  %10d  %8d  %10d",
