@@ -6,6 +6,7 @@ shift
 jobs=${JOBS:-$(nproc)}
 log_dir=$build/logs
 mkdir -p "$log_dir"
+rm -f "$log_dir/summary"
 known=dv/tests/known_issues.txt
 passed=0
 failed=0
@@ -23,7 +24,8 @@ launch() {
   echo "start: $name"
   (
     start=$(date +%s)
-    "$@" > "$log" 2>&1
+    TIMEFORMAT='%U %S'
+    { time "$@" > "$log" 2>&1; } 2> "$log.cpu"
     echo "exit $?" >> "$log"
     echo "$(($(date +%s) - start))" > "$log.seconds"
   ) &
@@ -37,6 +39,8 @@ judge() {
   local rc summary seconds
   rc=$(tail -n 1 "$log" | sed -n 's/^exit //p')
   seconds=$(cat "$log.seconds" 2> /dev/null || echo "?")
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$log.cpu" 2> /dev/null)
+  seconds="$seconds s, CPU ${cpu:-?}"
   summary=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ "${rc:-1}" -eq 0 ] && [ -n "$summary" ] && echo "$summary" | grep -qE ' 0 failed'; then
     echo "PASS $name ($summary, $seconds s)"
@@ -76,15 +80,15 @@ top_level() {
     +verilator+rand+reset+2 +ram_seed="$seed" $extra
 }
 
-# Build the top-level testbench in the background, with the make arguments given after the
-# build folder, so that the unit testbenches build beside it
+# Build the top-level testbenches side by side in the background, with the make arguments
+# given after the build folder, so that the unit testbenches build beside them
 tb_status=$log_dir/tb_build.status
 rm -f "$tb_status"
 if [ $# -gt 0 ]; then
   echo "build: make $*, log $log_dir/tb_build.log"
   (
     start=$(date +%s)
-    make -s "$@" > "$log_dir/tb_build.log" 2>&1
+    make -s -j 2 "$@" > "$log_dir/tb_build.log" 2>&1
     status=$?
     echo "build: top-level testbench $([ $status -eq 0 ] && echo built || echo FAILED) in $(($(date +%s) - start)) s"
     echo "$status" > "$tb_status"
@@ -101,10 +105,15 @@ for dir in dv/unit/*/; do
     timeout 2400 make -s -C "$dir" run BUILD="$(realpath -m "$build")/unit_$unit" JOBS=2
 done
 
-# Run the route update bench from the build in FHD_RUPD_BUILD once it is ready. CI builds
-# that bench once, with coverage collection, for this suite, its coverage rerun and the
-# mutants. Its coverage data goes to the coverage folder, or else beside its log.
-if [ -n "${FHD_RUPD_BUILD:-}" ]; then
+# Run the route update bench from the build in FHD_RUPD_BUILD. CI builds that bench once,
+# with coverage collection, for this suite and the mutants. Its coverage data goes to the
+# coverage folder, or else beside its log. It starts when its build is ready, or with wait
+# once every other run has started, so that it holds no run slot while it waits.
+rupd_started=0
+start_rupd() {
+  [ -n "${FHD_RUPD_BUILD:-}" ] && [ "$rupd_started" = 0 ] || return 0
+  [ "${1:-}" = wait ] || [ -f "$FHD_RUPD_BUILD/ready" ] || return 0
+  rupd_started=1
   launch unit_rupd "$log_dir/unit_rupd.log" bash -c '
     echo "unit_rupd: waiting for the shared build in $1"
     while [ ! -f "$1/ready" ]; do sleep 10; done
@@ -114,36 +123,44 @@ if [ -n "${FHD_RUPD_BUILD:-}" ]; then
     FHD_COVERAGE_DIR=${FHD_COVERAGE_DIR:-$2} timeout 2400 make -s -C dv/unit/rupd run-built \
       BUILD="$1/build" LOGS="$2"' \
     _ "$FHD_RUPD_BUILD" "$(realpath -m "$build")/unit_rupd"
-fi
+}
 
 # Wait for the top-level testbench, and run no top-level test without it
 if [ $# -gt 0 ]; then
+  while kill -0 "$tb_pid" 2> /dev/null; do
+    start_rupd
+    sleep 5
+  done
   wait "$tb_pid"
   if [ "$(cat "$tb_status" 2> /dev/null)" != 0 ]; then
     tail -n 40 "$log_dir/tb_build.log"
+    start_rupd wait
     wait
     for index in "${!names[@]}"; do
       judge "${names[$index]}" "${logs[$index]}"
     done
     echo "FAIL top-level testbench build, log $log_dir/tb_build.log"
-    echo "$passed passed, $((failed + 1)) failed"
+    echo "$passed passed, $((failed + 1)) failed" | tee "$log_dir/summary"
     exit 1
   fi
 fi
 
 for run in "${long[@]}"; do
+  start_rupd
   top_level "$run"
 done
 
 # The other top-level runs in list order
 for run in "${short[@]}"; do
+  start_rupd
   top_level "$run"
 done
+start_rupd wait
 wait
 
 for index in "${!names[@]}"; do
   judge "${names[$index]}" "${logs[$index]}"
 done
 echo "known issues failing: $known_failed"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed" | tee "$log_dir/summary"
 [ "$failed" -eq 0 ]
