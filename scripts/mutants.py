@@ -67,6 +67,13 @@ def closing(text, index):
     return None
 
 
+# Wait for a process and return its exit code and the CPU seconds of it and its children
+def reap(process):
+    status, usage = os.wait4(process.pid, 0)[1:]
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 # Find the part of a statement that a fault may change: an if condition or the right-hand side
 def regions(code):
     head = LABEL.match(code)
@@ -343,6 +350,13 @@ def verilate(real, args):
     return subprocess.run(make + ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"], stdout=subprocess.DEVNULL).returncode
 
 
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def bench_of(row):
     return row["test"] if row["test"].startswith("unit/") else "top"
 
@@ -382,7 +396,8 @@ class Runner:
                     FHD_COVERAGE_JOBS=str(jobs))
 
     # Copy the tracked files, apply the row and build its bench, on top of a copy of the
-    # unchanged build when there is one. Return the copy, or None, the result and why.
+    # unchanged build when there is one. Return the copy, or None, the result, why and the
+    # CPU seconds of the build.
     def prepare(self, row, jobs, base, coverage):
         copy = self.work / row["id"]
         shutil.rmtree(copy, ignore_errors=True)
@@ -395,7 +410,7 @@ class Runner:
             lines = path.read_text().split("\n") if path.exists() else []
             line = int(row["line"])
             if line > len(lines) or code_of(lines[line - 1]) != row["old"]:
-                return None, "moved", "its text is not at line %d, so run scripts/mutants.py repoint" % line
+                return None, "moved", "its text is not at line %d, so run scripts/mutants.py repoint" % line, 0
             lines[line - 1] = lines[line - 1].replace(row["old"], row["new"], 1)
             path.write_text("\n".join(lines))
         if base:
@@ -404,16 +419,19 @@ class Runner:
         bench = bench_of(row)
         folder, target = (copy / "src", "tb") if bench == "top" else (copy / "src/dv" / bench, "build")
         make = ["make", "-s", "-C", str(folder), target, "BUILD=%s" % (copy / "build"), "JOBS=%d" % jobs]
+        expired = []
         with open(copy / "log", "w") as log:
-            try:
-                status = subprocess.run(make, stdout=log, stderr=subprocess.STDOUT,
-                                        env=self.environment(copy, jobs, coverage), timeout=3600).returncode
-            except subprocess.TimeoutExpired:
-                status = "time-out"
-        if status:
+            process = subprocess.Popen(make, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                       env=self.environment(copy, jobs, coverage))
+            timer = threading.Timer(3600, lambda: (expired.append(True), stop(process)))
+            timer.start()
+            status, cpu = reap(process)
+            timer.cancel()
+        if status or expired:
             errors = [line.strip() for line in open(copy / "log", errors="replace") if re.search(r"error", line, re.I)]
-            return None, "no build", "%s, log %s" % (errors[0][:160] if errors else "exit %s" % status, copy / "log")
-        return copy, "", ""
+            why = "time-out" if expired else errors[0][:160] if errors else "exit %s" % status
+            return None, "no build", "%s, log %s" % (why, copy / "log"), cpu
+        return copy, "", "", cpu
 
     # Run the row's test in its copy. A mutant's test stops at the first failure message, and an
     # unchanged test runs to its end. A bench that finds its build out of date rebuilds it through
@@ -432,14 +450,7 @@ class Runner:
             process = subprocess.Popen(["stdbuf", "-oL"] + command, stdout=subprocess.PIPE,
                                        stderr=subprocess.STDOUT, start_new_session=True,
                                        env=self.environment(copy, 2, coverage))
-
-            def stop():
-                try:
-                    os.killpg(process.pid, signal.SIGKILL)
-                except ProcessLookupError:
-                    pass
-
-            timer = threading.Timer(self.timeout, lambda: (expired.append(True), stop()))
+            timer = threading.Timer(self.timeout, lambda: (expired.append(True), stop(process)))
             timer.start()
             for raw in process.stdout:
                 line = raw.decode(errors="replace")
@@ -447,10 +458,11 @@ class Runner:
                 lines.append(line)
                 if FAILURE.search(line) and not unchanged:
                     failure = line.strip()
-                    stop()
+                    stop(process)
                     break
             timer.cancel()
-            status = process.wait()
+            process.stdout.close()
+            status, cpu = reap(process)
         seconds = time.time() - start
 
         # Sort the outcome. A wall-clock time-out or a crash with no failure message is never a kill.
@@ -458,14 +470,14 @@ class Runner:
         closing_line = re.findall(r"^(?:\w+: )?\d+ passed, (\d+) failed", text, re.M)
         found = re.search(r"^.*(FAIL|ERROR|Error|Assertion|watchdog|timeout after).*$", text, re.M)
         if failure:
-            return "killed", failure[:120], seconds
+            return "killed", failure[:120], seconds, cpu
         if expired:
-            return "time-out", "no result within %d s" % self.timeout, seconds
+            return "time-out", "no result within %d s" % self.timeout, seconds, cpu
         if status == 0 and closing_line and closing_line[-1] == "0":
-            return "survived", "", seconds
+            return "survived", "", seconds, cpu
         if found and not unchanged:
-            return "killed", found.group(0).strip()[:120], seconds
-        return "failed unchecked", "exit %d" % status, seconds
+            return "killed", found.group(0).strip()[:120], seconds, cpu
+        return "failed unchecked", "exit %d" % status, seconds, cpu
 
     # Build a bench unchanged, or wait for the build of it that scripts/mutants.py base makes.
     # Return whether it built and whether it collects coverage.
@@ -479,23 +491,25 @@ class Runner:
             status, kind = ready.read_text().split()[:2]
             return status == "0", kind == "coverage"
         start, coverage = time.time(), how == "coverage"
-        copy, result, why = self.prepare(dict(id=name, test=bench), max(2, self.jobs), None, coverage)
+        copy, result, why, cpu = self.prepare(dict(id=name, test=bench), max(2, self.jobs), None, coverage)
         ready.write_text("%d %s\n" % (copy is None, how))
-        self.say("mutants: unchanged %s %s in %.0f s" % (bench, "built" if copy else result, time.time() - start), why)
+        self.say("mutants: unchanged %s %s in %.0f s, CPU %.0f s" % (
+            bench, "built" if copy else result, time.time() - start, cpu), why)
         return copy is not None, coverage
 
     def row(self, row, built, coverage):
-        start, outcome = time.time(), dict(result="not run", why="its bench does not build unchanged", build=0, run=0)
+        start = time.time()
+        outcome = dict(result="not run", why="its bench does not build unchanged", build=0, run=0, build_cpu=0, run_cpu=0)
         if built:
             base = self.work / ("base_" + bench_of(row).replace("unit/", "")) / "build"
-            copy, outcome["result"], outcome["why"] = self.prepare(row, 2, base, coverage)
+            copy, outcome["result"], outcome["why"], outcome["build_cpu"] = self.prepare(row, 2, base, coverage)
             outcome["build"] = time.time() - start
             if copy:
-                outcome["result"], outcome["why"], outcome["run"] = self.test(row, copy, coverage)
+                outcome["result"], outcome["why"], outcome["run"], outcome["run_cpu"] = self.test(row, copy, coverage)
                 shutil.rmtree(copy / "build", ignore_errors=True)
-        self.say("mutant %s %s %s:%s %s, build %.0f s, run %.0f s" % (
-            row["id"], outcome["result"], row["file"], row["line"], row["test"], outcome["build"], outcome["run"]),
-            outcome["why"])
+        self.say("mutant %s %s %s:%s %s, build %.0f s (CPU %.0f s), run %.0f s (CPU %.0f s)" % (
+            row["id"], outcome["result"], row["file"], row["line"], row["test"], outcome["build"],
+            outcome["build_cpu"], outcome["run"], outcome["run_cpu"]), outcome["why"])
         return outcome
 
     def check(self, bench, test, built, coverage):
@@ -503,9 +517,9 @@ class Runner:
             self.say("mutants: unchanged %s not run, its bench does not build" % test)
             return False
         copy = self.work / ("base_" + bench.replace("unit/", ""))
-        result, why, seconds = self.test(dict(test=test), copy, coverage)
-        self.say("mutants: unchanged %s %s in %.0f s" % (test, "passed" if result == "survived" else result,
-                                                        seconds), why)
+        result, why, seconds, cpu = self.test(dict(test=test), copy, coverage)
+        self.say("mutants: unchanged %s %s in %.0f s, CPU %.0f s" % (
+            test, "passed" if result == "survived" else result, seconds, cpu), why)
         return result == "survived"
 
 
