@@ -69,8 +69,21 @@ $(BUILD)/tb_reduced/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd.f
 	  > $(BUILD)/tb_reduced/build.log 2>&1 || { tail -40 $(BUILD)/tb_reduced/build.log; exit 1; }
 
 # Run unit and top-level tests. The script builds the top-level testbench beside the unit benches.
+# With COVERAGE=1 the suite runs on the coverage builds instead and leaves its data for make
+# coverage, so that CI runs every test once.
+COVERAGE ?= 0
+
+ifeq ($(COVERAGE),1)
+test:
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs && mkdir -p $(COVERAGE_DIR)/data
+	@echo "test: running the suite on the coverage builds, data in $(COVERAGE_DIR)/data"
+	PATH=$(COVERAGE_PATH) FHD_COVERAGE_JOBS=2 FHD_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)/data) \
+	  JOBS=$(COVERAGE_JOBS) scripts/run_tests.sh $(COVERAGE_DIR) $(COVERAGE_DIR)/tb/Vfhd_tb \
+	  $(COVERAGE_DIR)/tb_reduced/Vfhd_tb BUILD=$(BUILD) COVERAGE_JOBS=$(COVERAGE_JOBS)
+else
 test:
 	scripts/run_tests.sh $(BUILD) tb tb-reduced BUILD=$(BUILD) JOBS=$(JOBS)
+endif
 
 clean:
 	rm -rf $(BUILD)
@@ -193,9 +206,11 @@ planted:
 # Line, branch and cover point coverage of the RTL over the CI suite. Every Verilator build
 # goes through dv/coverage/bin/verilator, which adds the collection flags and the exclusions
 # and gives every run its own data file. The target fails when a test fails, when line or
-# branch coverage is under 90 percent, or when a cover point bin is missed.
+# branch coverage is under 90 percent, or when a cover point bin is missed. COVERAGE_SUITE=0
+# reports on the data of an earlier make test COVERAGE=1 instead of running the suite again.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_SUITE ?= 1
 COVERAGE_PATH := $(CURDIR)/dv/coverage/bin:$(PATH)
 COVERAGE_FILES := $(wildcard dv/coverage/*.sv)
 COVERAGE_DEPS := $(COVERAGE_FILES) dv/coverage/fhd_coverage.vlt dv/coverage/bin/verilator
@@ -213,12 +228,15 @@ $(COVERAGE_DIR)/tb_reduced/Vfhd_tb: $(RTL_FILES) $(CHK_FILES) $(TB_DEPS) rtl/fhd
 	  --top-module fhd_tb -Mdir $(COVERAGE_DIR)/tb_reduced -o Vfhd_tb \
 	  > $(COVERAGE_DIR)/tb_reduced/build.log 2>&1 || { tail -40 $(COVERAGE_DIR)/tb_reduced/build.log; exit 1; }
 coverage:
-	@rm -rf $(COVERAGE_DIR)/data && mkdir -p $(COVERAGE_DIR)/data
-	@echo "coverage: running the CI suite, data in $(COVERAGE_DIR)/data"
-	@suite=0; PATH=$(COVERAGE_PATH) FHD_COVERAGE_JOBS=2 FHD_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)/data) \
-	  JOBS=$(COVERAGE_JOBS) scripts/run_tests.sh $(COVERAGE_DIR) $(COVERAGE_DIR)/tb/Vfhd_tb \
-	  $(COVERAGE_DIR)/tb_reduced/Vfhd_tb BUILD=$(BUILD) \
-	  COVERAGE_JOBS=$(COVERAGE_JOBS) || suite=1; \
+	@if [ "$(COVERAGE_SUITE)" != 0 ]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 || true; \
+	else \
+	  echo "coverage: reporting on the suite run in $(COVERAGE_DIR)"; \
+	fi
+	@summary=$$(cat $(COVERAGE_DIR)/logs/summary 2> /dev/null); \
+	[ -n "$$summary" ] || { echo "coverage: FAILED, no finished suite run in $(COVERAGE_DIR)"; exit 1; }; \
+	echo "coverage: suite $$summary"; \
+	suite=0; echo "$$summary" | grep -q ' 0 failed$$' || suite=1; \
 	echo "coverage: merging $$(ls $(COVERAGE_DIR)/data | wc -l) data files"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat || exit 1; \
 	report=0; scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat \
