@@ -546,8 +546,14 @@ def run(args):
             if bench_of(row) == bench:
                 outcomes[row["id"]] = pool.submit(runner.row, row, built, coverage)
 
-    for future in [pool.submit(bench_then_rows, bench) for bench in benches]:
+    # A bench built elsewhere is waited for in a thread of its own, so that no row slot idles
+    waiting = [threading.Thread(target=bench_then_rows, args=(bench,)) for bench in benches if bench in args.reuse]
+    for thread in waiting:
+        thread.start()
+    for future in [pool.submit(bench_then_rows, bench) for bench in benches if bench not in args.reuse]:
         future.result()
+    for thread in waiting:
+        thread.join()
     pool.shutdown(wait=True)
 
     # Every unchanged test must pass, and every row must build and be killed or waived
