@@ -40,10 +40,10 @@ The port and register behaviour is specified in `doc/interface.rst`, the design 
 ## Using it
 
 ```
-bash .ci/run      # what CI runs: make lint, elab, test, coverage, formal and mutants, in four lanes
+bash .ci/run      # what CI runs: make lint, elab, test, coverage, formal and mutants, in three lanes
 make lint         # Verilator -Wall and slang on the shipped build
 make elab         # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test         # unit testbenches and the top-level suite
+make test         # unit testbenches and the top-level suite (COVERAGE=1 runs it on the coverage builds)
 make coverage     # line, branch and cover-point coverage of the RTL over the same suite
 make formal       # SymbiYosys proofs at small sizes
 make formal-long  # deeper bounded proofs that take longer than CI allows (outside CI)

@@ -5,7 +5,11 @@
 ```
 make coverage                    # all of it, data in build/coverage
 make coverage COVERAGE_JOBS=2    # fewer parallel builds and runs
+make test COVERAGE=1             # the suite alone, on the coverage builds, data in build/coverage
+make coverage COVERAGE_SUITE=0   # the report alone, on the data of the run above
 ```
+
+CI runs the last two, so that every test runs once and the same runs give both results. The report refuses to start when the suite run has not finished, and it fails as `make coverage` does when that run had a failing test.
 
 Every Verilator build of the run, the unit testbenches included, goes through `dv/coverage/bin/verilator`. The wrapper adds the collection flags and the exclusion file, caps the C++ build jobs at `FHD_COVERAGE_JOBS`, and replaces the built binary with a launcher that gives every run its own data file in `FHD_COVERAGE_DIR`. The unit testbenches' Makefiles are used unchanged, so their RTL counts towards the same figures. Points are merged by source position, so a line is covered when any instance of its module in any run covers it.
 
