@@ -88,9 +88,9 @@ endif
 clean:
 	rm -rf $(BUILD)
 
-# Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each built in its own copy with two
-# build threads. A copy starts from an unchanged build of its testbench and recompiles only the
-# code that its fault changes, and its test stops at the first failure message. The target fails
+# Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each built in its own copy with up to
+# four build threads. A copy starts from an unchanged build of its testbench and recompiles only
+# the code that its fault changes, and its test stops at the first failure message. The target fails
 # when a row does not build, its text is not at its recorded line, or it is neither killed nor
 # waived. MUTANT_ARGS=--reuse=unit/rupd takes the route update bench from scripts/mutants.py base.
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))

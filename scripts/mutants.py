@@ -502,7 +502,10 @@ class Runner:
         outcome = dict(result="not run", why="its bench does not build unchanged", build=0, run=0, build_cpu=0, run_cpu=0)
         if built:
             base = self.work / ("base_" + bench_of(row).replace("unit/", "")) / "build"
-            copy, outcome["result"], outcome["why"], outcome["build_cpu"] = self.prepare(row, 2, base, coverage)
+            # A row whose fault changes the bench's root header recompiles the whole bench, and the
+            # route update bench is the largest, so a row builds with up to four threads
+            threads = min(4, max(2, self.jobs))
+            copy, outcome["result"], outcome["why"], outcome["build_cpu"] = self.prepare(row, threads, base, coverage)
             outcome["build"] = time.time() - start
             if copy:
                 outcome["result"], outcome["why"], outcome["run"], outcome["run_cpu"] = self.test(row, copy, coverage)
@@ -598,7 +601,7 @@ def main():
     base_parser.add_argument("bench", choices=ORDER)
     for sub in (run_parser, base_parser):
         sub.add_argument("--build", default=str(ROOT / "build"))
-        sub.add_argument("--jobs", type=int, default=4, help="rows at once, two build threads each")
+        sub.add_argument("--jobs", type=int, default=4, help="rows at once, up to four build threads each")
         sub.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test run, s")
     run_parser.add_argument("--reuse", action="append", default=[], metavar="BENCH",
                             help="wait for the unchanged build of BENCH from scripts/mutants.py base")
