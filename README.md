@@ -150,4 +150,4 @@ Each line is a failing check, a missed target, or a part not yet built.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - Seed coverage: beyond the seeds of `make test`, the randomized tests ran on seeds 11 to 29 for the short ones, six seeds for the long ones and two for capacity_small (186 runs, no failure). result_order and cuckoo_full make the same checks on every seed, because their seeds change only addresses.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows, not a host table of 32,768 routes, and the pool-8 fill of soak_refusals runs without lookup traffic.
-- CI time: no clean-clone `bash .ci/run` of the current arrangement has run. CI now runs the suite once, on the coverage builds, and `make coverage` reports on that run's data, so the plain testbenches are built and the suite is run once less than before. The route update bench is still the largest build: about 190 MB of C++ with coverage, most of it copies of the bench's own backdoor reads and commands that Verilator inlines at every call.
+- CI time: no clean-clone `bash .ci/run` of the current arrangement has run. CI now runs the suite once, on the coverage builds, and `make coverage` reports on that run's data, so the suite no longer runs a second time on plain builds. The route update bench is still the largest build: about 190 MB of C++ with coverage, most of it copies of the bench's own backdoor reads and commands that Verilator inlines at every call.
