@@ -40,10 +40,10 @@ The port and register behaviour is specified in `doc/interface.rst`, the design 
 ## Using it
 
 ```
-bash .ci/run      # what CI runs: make lint, elab, test, coverage, formal and mutants, in four lanes
+bash .ci/run      # what CI runs: make lint, elab, test, coverage, formal and mutants, in three lanes
 make lint         # Verilator -Wall and slang on the shipped build
 make elab         # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test         # unit testbenches and the top-level suite
+make test         # unit testbenches and the top-level suite (COVERAGE=1 runs it on the coverage builds)
 make coverage     # line, branch and cover-point coverage of the RTL over the same suite
 make formal       # SymbiYosys proofs at small sizes
 make formal-long  # deeper bounded proofs that take longer than CI allows (outside CI)
@@ -150,4 +150,4 @@ Each line is a failing check, a missed target, or a part not yet built.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - Seed coverage: beyond the seeds of `make test`, the randomized tests ran on seeds 11 to 29 for the short ones, six seeds for the long ones and two for capacity_small (186 runs, no failure). result_order and cuckoo_full make the same checks on every seed, because their seeds change only addresses.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows, not a host table of 32,768 routes, and the pool-8 fill of soak_refusals runs without lookup traffic.
-- CI time: no clean-clone `bash .ci/run` of the landed tree has finished. The last complete one took 32 min 49 s, over the aim of 30 minutes, on earlier RTL. `make elab` now runs the full and the reduced build in two Yosys processes and the route update bench is built once per run, but the suite gained a second top-level testbench (the reduced build, about 6.5 minutes with 2 jobs) and 15 runs, and the mutant lane is still the longest.
+- CI time: no clean-clone `bash .ci/run` of the current arrangement has run. CI now runs the suite once, on the coverage builds, and `make coverage` reports on that run's data, so the suite no longer runs a second time on plain builds. The route update bench is still the largest build: about 190 MB of C++ with coverage, most of it copies of the bench's own backdoor reads and commands that Verilator inlines at every call.
