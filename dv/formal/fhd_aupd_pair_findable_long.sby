@@ -20,15 +20,16 @@
 # table, so that a following command would start from a table this harness allows.
 #
 # fhd_aupd_pair_reach_long reaches the completed move, with the same harness and assumptions,
-# by step 35, so depth 36 holds the whole move. boolector is used because bitwuzla passed 4 GB
-# at step 22.
+# at step 35, so depth 36 holds the whole move. The job uses the bit-level engine abc bmc3,
+# which checks all 36 steps in one run in about 45 minutes. smtbmc took several minutes a step
+# past step 20 with boolector and ran out of memory at step 22 with bitwuzla.
 
 [options]
 mode bmc
 depth 36
 
 [engines]
-smtbmc boolector
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D FHD_REDUCED -D FHD_FORMAL -D FHD_FORMAL_MOVE fhd_pkg.sv fhd_h3_pkg.sv fhd_aupd_pkg.sv fhd_cmd_if.sv fhd_cfg_if.sv fhd_bank_if.sv fhd_stash_if.sv fhd_stat_if.sv fhd_h3_fold.sv fhd_aupd_hash.sv fhd_aupd_stash_scan.sv fhd_aupd_acl_slots.sv fhd_aupd_rows.sv fhd_aupd_free_map.sv fhd_aupd_search.sv fhd_aupd_path.sv fhd_aupd_seq.sv fhd_aupd.sv fhd_aupd_formal.sv -G SCENARIO=1 -G CHECK_IDLE=1 -G KEY_ONLY=1 -G ONE_COMMAND=1 --top fhd_aupd_formal
