@@ -14,9 +14,9 @@
 # inserts and deletes, as in fhd_aupd_findable_long.
 #
 # The spill cannot complete by step 23 and fhd_aupd_spill_reach_long reaches it at step 26, so
-# depth 27 holds it. boolector is used because bitwuzla already held 3.3 GB at step 21.
-# Traces are written by simulation, because the solver's own VCD writer takes minutes per step
-# here.
+# depth 27 holds it. The job uses the bit-level engine abc bmc3, which checks all 27 steps in
+# about 24 minutes. On the current engine, with the stash read port, smtbmc with boolector held
+# steps 0 to 15 and was still on step 16 after 37 minutes. Traces are written by simulation.
 
 [options]
 mode bmc
@@ -24,7 +24,7 @@ depth 27
 vcd_sim on
 
 [engines]
-smtbmc boolector
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D FHD_REDUCED -D FHD_FORMAL fhd_pkg.sv fhd_h3_pkg.sv fhd_aupd_pkg.sv fhd_cmd_if.sv fhd_cfg_if.sv fhd_bank_if.sv fhd_stash_if.sv fhd_stat_if.sv fhd_h3_fold.sv fhd_aupd_hash.sv fhd_aupd_stash_scan.sv fhd_aupd_acl_slots.sv fhd_aupd_rows.sv fhd_aupd_free_map.sv fhd_aupd_search.sv fhd_aupd_path.sv fhd_aupd_seq.sv fhd_aupd.sv fhd_aupd_formal.sv -G SCENARIO=2 --top fhd_aupd_formal
