@@ -75,6 +75,12 @@ class fhd_scoreboard;
   bit stash_exact;
   int update_max;
 
+  // Results of keys whose lookup a watched command changes: the last key accepted that still
+  // shows the state before it, and the first that shows the state after it
+  int watched;
+  longint watched_last_before;
+  longint watched_first_after;
+
   // Route update time, from the later of last beat and previous completion
   int route_updates;
   longint route_update_sum;
@@ -117,6 +123,27 @@ class fhd_scoreboard;
 
   function void pass();
     passed++;
+  endfunction
+
+  // Follow the results around one command
+  function void watch(int command);
+    watched = command;
+    watched_last_before = -1;
+    watched_first_after = -1;
+  endfunction
+
+  function void note_watched(result_record record, int at);
+    bit [7:0] actions[$];
+    result_item shown_before;
+    result_item shown_after;
+    if (watched < 1 || record.lower >= watched || record.upper < watched) return;
+    shown_before = model.lookup(record.key, watched - 1, actions);
+    shown_after  = model.lookup(record.key, watched, actions);
+    if (result_matches(shown_before, shown_after, actions)) return;
+    if (at < watched && record.accepted > watched_last_before)
+      watched_last_before = record.accepted;
+    if (at >= watched && (watched_first_after < 0 || record.accepted < watched_first_after))
+      watched_first_after = record.accepted;
   endfunction
 
   function void fail(string message);
@@ -310,6 +337,7 @@ class fhd_scoreboard;
       expected = model.lookup(record.key, at, actions);
       if (at == start) first = expected;
       if (result_matches(record.result, expected, actions)) begin
+        note_watched(record, at);
         if (at > floor) begin
           floor = at;
           floor_accepted = record.accepted;

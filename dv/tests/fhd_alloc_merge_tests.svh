@@ -3,6 +3,8 @@
 `include "dv/tests/fhd_alloc_merge_base.svh"
 `include "dv/tests/fhd_alloc_merge.svh"
 `include "dv/tests/fhd_alloc_merge_churn.svh"
+`include "dv/tests/fhd_alloc_reserve_merge.svh"
+`include "dv/tests/fhd_alloc_merge_fragment.svh"
 
 function automatic fhd_test_base fhd_alloc_merge_create(string name);
   case (name)
@@ -48,6 +50,14 @@ function automatic fhd_test_base fhd_alloc_merge_create(string name);
     end
     "alloc_merge_reset": begin
       fhd_alloc_merge_reset test = new();
+      return test;
+    end
+    "alloc_merge_fragment": begin
+      fhd_alloc_merge_fragment test = new();
+      return test;
+    end
+    "alloc_reserve_merge": begin
+      fhd_alloc_reserve_merge test = new();
       return test;
     end
     default: return null;

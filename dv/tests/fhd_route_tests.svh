@@ -13,6 +13,7 @@
 `include "dv/tests/fhd_route_slash48.svh"
 `include "dv/tests/fhd_route_exhaustive_v6.svh"
 `include "dv/tests/fhd_route_wide.svh"
+`include "dv/tests/fhd_route_wide_pending.svh"
 `include "dv/tests/fhd_result_order.svh"
 `include "dv/tests/fhd_alloc_reserve.svh"
 `include "dv/tests/fhd_route_skip.svh"
@@ -55,6 +56,10 @@ function automatic fhd_test_base fhd_route_tests_create(string name);
     end
     "route_wide_array": begin
       fhd_route_wide_array test = new();
+      return test;
+    end
+    "route_wide_pending": begin
+      fhd_route_wide_pending test = new();
       return test;
     end
     "result_order": begin
