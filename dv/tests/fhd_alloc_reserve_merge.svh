@@ -1,10 +1,11 @@
 // Delete reserve drawn by skip chain merges
 
-// A delete that leaves a node with no prefix and one regular child merges the chain above it and
-// copies the child into a fresh one-row block of the child's level. The test fills that level's
-// pool until no word is free, so the merge has to draw the delete reserve of class 1, and the
-// block that the delete unlinks in the same pool must refill it. Each owner is one node at the
-// level above the pool, alone in a VRF of its own, whose children are regular nodes in the pool.
+// A delete that leaves a node other than a root with no prefix and one regular child merges the
+// node into a skip row, and the child needs a one-row block of its own level unless it has one
+// already. The test fills that level's pool until no word is free, so such a delete has to draw
+// the delete reserve, and the block that it unlinks in the same pool must refill it. Each owner
+// is one node at the level above the pool, alone in a VRF of its own, whose children are
+// regular nodes in the pool.
 class fhd_alloc_reserve_merge extends fhd_route_step_base;
   int pool = 7;
   int vrf_base;
@@ -31,8 +32,14 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
     return 6 * (pool - 1) + 1;
   endfunction
 
-  function int child_length();
-    return 6 * pool + 1;
+  // Odd children of level 10 are /66s, which level 10 holds beside its internal prefixes
+  function int child_length(int child);
+    return (pool == 10 && child % 2 == 1) ? 66 : 6 * pool + 1;
+  endfunction
+
+  // A child two levels further down, so that the owner's array holds a skip row to it
+  function int deep_length();
+    return (pool <= 8) ? child_length(0) + 12 : child_length(1);
   endfunction
 
   function int vrf_of(int owner);
@@ -66,9 +73,9 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
 
   // One route command of an owner with the status the expected layout gives, then its release,
   // the probes and every pool. A child of -1 names the owner's own prefix.
-  task command(bit [7:0] opcode, int owner, int child, string what = "");
+  task command(bit [7:0] opcode, int owner, int child, string what = "", bit deep = 1'b0);
     int vrf = vrf_of(owner);
-    int length = (child < 0) ? node_length() : child_length();
+    int length = (child < 0) ? node_length() : deep ? deep_length() : child_length(child);
     bit [127:0] addr = (child < 0) ? region : child_addr(child);
     int entries_before = array_entries(owner);
     int entries_after = entries_before;
@@ -208,9 +215,9 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
   endtask
 
   // A delete that must draw the reserve, and whether the layout agrees
-  task reserve_delete(int owner, int child, string what);
+  task reserve_delete(int owner, int child, string what, bit deep = 1'b0);
     reserve_deletes++;
-    command(OpRouteDelete, owner, child, what);
+    command(OpRouteDelete, owner, child, what, deep);
   endtask
 
   // Delete every route, after which every pool must read as after reset with its reserve whole
@@ -268,9 +275,11 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
   task one_pool();
     int merge_a[3];
     int merge_b[2];
-    int shrink [2];
+    int merge_c[2];
+    int shrink[2];
     int grow3;
-    int single [2];
+    int single[3];
+    string label = "";
     progress($sformatf(
              "pool %0d, owners at level %0d in VRFs from %0d, region %032h/%0d, %0d words for inserts",
              pool,
@@ -284,6 +293,13 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
     // Nodes for the merges and the shrinks, then fill arrays until the pool has no free word
     foreach (merge_b[i]) build(merge_b[i], 1'b0, 2, "two children and no prefix");
     foreach (merge_a[i]) build(merge_a[i], 1'b1, 1, "prefix and one child");
+    foreach (merge_c[i]) begin
+      merge_c[i] = next_owner++;
+      command(OpRouteInsert, merge_c[i], 0, label);
+      label = "a child and a skip row to a deeper one, no prefix";
+      command(OpRouteInsert, merge_c[i], 1, label, 1'b1);
+      label = "";
+    end
     foreach (shrink[i]) build(shrink[i], 1'b1, 5, "five children");
     build(grow3, 1'b1, 3, "three children");
     foreach (single[i]) build(single[i], 1'b1, 0, "prefix alone");
@@ -303,12 +319,19 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
     command(OpRouteInsert, grow3, 3, "class-4 array must still be refused");
     reserve_delete(shrink[1], 4, "second shrink from 5 to 4, which needs the refilled reserve");
 
-    // The prefix of a node with one child goes. The merge draws reserve class 1, and only the
-    // node's own one-row array, in the same pool, can refill it.
+    // The deeper route under a skip row goes, and the node keeps one regular child
+    fill();
+    flood_probes();
+    reserve_delete(merge_c[0], 1, "merge after the delete of a route below a skip row", 1'b1);
+    command(OpRouteInsert, single[1], 0, "one-row array takes the word left by the refill");
+    reserve_delete(merge_c[1], 1, "second merge below a skip row, at a full pool", 1'b1);
+
+    // The prefix of a node with one child goes, and the node merges with its child already in a
+    // one-row block
     fill();
     flood_probes();
     reserve_delete(merge_a[0], -1, "merge of a node that keeps one child, at a full pool");
-    command(OpRouteInsert, single[1], 0, "one-row array must be refused at a full pool");
+    command(OpRouteInsert, single[2], 0, "one-row array must be refused at a full pool");
     reserve_delete(merge_a[1], -1, "second merge, which needs the refilled class-1 reserve");
     reserve_delete(merge_a[2], -1, "third merge, with the reserve refilled again");
     if (!hung) empty_table();
@@ -319,6 +342,7 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
     int only;
     int failed_before;
     string verdicts = "";
+    string verdict;
     if (!reduced_bench()) return;
     if ($value$plusargs("pool=%d", only)) pools = '{only};
     else for (int p = 2; p <= 10; p++) pools.push_back(p);
@@ -337,17 +361,10 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
       restart(pools[i]);
       failed_before = env.errors();
       one_pool();
-      verdicts = {
-        verdicts,
-        $sformatf(
-            " pool %0d %s%s;",
-            pool,
-            (env.errors() == failed_before) ? "passed" : $sformatf(
-                "%0d failed checks", env.errors() - failed_before
-            ),
-            hung ? " and a hung delete" : ""
-        )
-      };
+      if (env.errors() == failed_before) verdict = "passed";
+      else verdict = $sformatf("%0d failed checks", env.errors() - failed_before);
+      if (hung) verdict = {verdict, " and a hung delete"};
+      verdicts = {verdicts, $sformatf(" pool %0d %s;", pool, verdict)};
       progress($sformatf(
                "pool %0d done, %0d deletes at a full pool, %0d failed checks",
                pool,
