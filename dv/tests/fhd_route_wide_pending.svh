@@ -194,7 +194,9 @@ class fhd_route_wide_pending extends fhd_route_step_base;
     env.cycles(200);
 
     // A delete from each full array and the insert that fills it again, then the same behind
-    // the other array's delete, so that its 127-word block is due in the result pool as well
+    // the other array's delete, so that its 127-word block is due in the result pool as well.
+    // That delete takes a /48 or /66 with probe keys, because the 64 of them cover the whole
+    // node and hide the delete of any shorter prefix from every key.
     for (int round = 0; round < rounds; round++) begin
       for (int which = 0; which < 2; which++) begin
         int entry = $urandom_range(126);
@@ -212,7 +214,7 @@ class fhd_route_wide_pending extends fhd_route_step_base;
         );
         route_one(OpRouteDelete, wide_vrf[which], 1'b1, wide_addr[which][entry],
                   wide_length[which][entry], 0, StatusOk);
-        timed(which, OpRouteInsert, entry, label, 8 * $urandom_range(15));
+        timed(which, OpRouteInsert, entry, label, 64 + 8 * $urandom_range(7));
       end
       progress($sformatf(
                "round %0d of %0d, longest level-7 %0d and level-10 %0d cycles",
