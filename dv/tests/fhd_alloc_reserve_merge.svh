@@ -170,9 +170,9 @@ class fhd_alloc_reserve_merge extends fhd_route_step_base;
                ));
   endtask
 
-  // A new owner with or without its prefix and the given number of children
-  // GCC 12 frees a string temporary built inside a call to a task twice, so every string handed
-  // to a task is held in a variable first
+  // A new owner with or without its prefix and the given number of children. Every string
+  // handed to a task is held in a variable first, because a string expression built inside the
+  // call of a task that waits crashed the simulation with a free of an invalid pointer.
   task build(output int owner, input bit prefix, input int size, input string what = "");
     string label = "";
     owner = next_owner++;
