@@ -186,7 +186,19 @@ class fhd_route_wide_pending extends fhd_route_step_base;
     trim();
   endtask
 
+  // The reduced result pool has no room for two full arrays and the copy of one, because its
+  // freed blocks stay on the lists of their own classes
+  function bit full_bench();
+`ifdef FHD_REDUCED
+    check(1'b0, "this test needs the full-size testbench (make tb)");
+    return 1'b0;
+`else
+    return 1'b1;
+`endif
+  endfunction
+
   task run();
+    if (!full_bench()) return;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("makers=%d", makers_per_update));
     load();
