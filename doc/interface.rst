@@ -627,14 +627,14 @@ A request of class k is served from the first of these that has a block: the fre
      - 2,048
    * - 1 to 10
      - Trie levels 1 to 10
-     - 5,823, 8,979, 19,258, 28,657, 15,057, 12,665, 9,754, 1,834, 3,407, 2,481
+     - 6,100, 11,300, 27,200, 30,600, 15,400, 13,000, 9,900, 1,900, 3,500, 2,550
      - 352 each (classes 1 to 66)
-     - 5,471, 8,627, 18,906, 28,305, 14,705, 12,313, 9,402, 1,482, 3,055, 2,129
+     - 5,748, 10,948, 26,848, 30,248, 15,048, 12,648, 9,548, 1,548, 3,148, 2,198
    * - 11
      - Result memory
-     - 345,386
+     - 350,000
      - 663 (every class)
-     - 344,723
+     - 349,337
 
 The size classes are 1 to 9, 11, 13, 16, 19, 23, 28, 35, 43, 53, 66, 82, 102 and 127 words. An array of n entries takes the smallest class of at least n words.
 
