@@ -21,7 +21,8 @@ top=$(sed -n '/=== design hierarchy ===/,$p' "$stat" | awk '/^ +[0-9]+ / {print 
 # Time the netlist at the slow corner with OpenSTA
 cat > "$work/sta_wc.tcl" <<TCL
 foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* \
-    $platform/lib/NLDM/fakeram7_2048x39.lib $platform/lib/NLDM/fakeram7_256x256.lib] {
+    $platform/lib/NLDM/fakeram7_2048x39.lib $platform/lib/NLDM/fakeram7_256x256.lib \
+    $platform/lib/NLDM/fakeregfile_32x46.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist
@@ -50,7 +51,7 @@ while read -r line; do
 done < "$hierarchy"
 
 cells=$(awk 'NR == 1 {print $1}' "$hierarchy")
-macros=$(grep -cE '^ *fakeram7_' "$netlist" || true)
+macros=$(grep -cE '^ *(fakeram7_|fakeregfile_)' "$netlist" || true)
 slack=$(grep 'worst setup slack' "$work/sta_wc.log" | awk '{print $NF}')
 tns=$(grep 'total negative setup slack' "$work/sta_wc.log" | awk '{print $NF}')
 [ -n "$cells" ] && [ -n "$slack" ] && [ -n "$tns" ] || { echo "synth: report incomplete"; exit 1; }
@@ -67,7 +68,8 @@ largest=$(awk 'NR > 1 {print $1, $3}' "$hierarchy" | sort -rn | awk 'NR <= 10')
 {
   echo "cells: $cells"
   echo "macros: $macros ($(grep -cE '^ *fakeram7_2048x39 ' "$netlist" || true) fakeram7_2048x39," \
-    "$(grep -cE '^ *fakeram7_256x256 ' "$netlist" || true) fakeram7_256x256)"
+    "$(grep -cE '^ *fakeram7_256x256 ' "$netlist" || true) fakeram7_256x256," \
+    "$(grep -cE '^ *fakeregfile_32x46 ' "$netlist" || true) fakeregfile_32x46)"
   echo "stash cells (u_acl.u_stash): $stash"
   echo "worst setup slack at the slow corner, data pins (ps): $slack"
   echo "total negative setup slack (ps): $tns"

@@ -22,11 +22,13 @@ export ADDER_MAP_FILE :=
 # Map each module on its own, because mapping the flattened design did not finish in over an hour
 export SYNTH_HIERARCHICAL = 1
 
-# SRAM macros
+# SRAM macros, and the register file of the allocator's list heads and reserve
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 
 # The fakeram macros are abstracts with no layout, so their GDS cells may be empty
 export GDS_ALLOW_EMPTY = fake.*

@@ -7,6 +7,7 @@ set extra [expr {[info exists ::env(FHD_ELAB_ARGS)] ? $::env(FHD_ELAB_ARGS) : ""
 # Read the macros and the design
 yosys read_liberty -lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
 yosys read_liberty -lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib
+yosys read_liberty -lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
 yosys read_slang -D SYNTHESIS -f rtl/fhd.f {*}$extra --top $top
 yosys hierarchy -check -top $top
 

@@ -8,7 +8,8 @@ SEED ?= 1
 RUN_CYCLES ?= 3000
 STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-MODELS := $(ROOT)/dv/gate/fakeram7_2048x39.v $(ROOT)/dv/gate/fakeram7_256x256.v
+MODELS := $(ROOT)/dv/gate/fakeram7_2048x39.v $(ROOT)/dv/gate/fakeram7_256x256.v \
+          $(ROOT)/dv/gate/fakeregfile_32x46.v
 
 # Whole block (fhd_top), or one unit's netlist in the RTL of the others (UNIT=res)
 UNIT ?=
@@ -68,7 +69,8 @@ $(BUILD)/netlist_logic.v: $(NETLIST)
 	@echo "gate: mapping the cells of $(NETLIST_TOP) to logic"
 	yosys -q -l $(BUILD)/map.log -p "\
 	  read_liberty -ignore_miss_func $(filter-out %FAKE.lib,$(wildcard $(LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)); \
-	  read_liberty -lib $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeram7_256x256.lib; \
+	  read_liberty -lib $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeram7_256x256.lib \
+	    $(LIB_DIR)/fakeregfile_32x46.lib; \
 	  read_verilog $(NETLIST); \
 	  hierarchy -check -top $(NETLIST_TOP); \
 	  opt_clean; \
