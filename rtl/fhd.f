@@ -16,6 +16,7 @@ rtl/fhd_acl_out_if.sv
 rtl/fhd_stash_if.sv
 rtl/fhd_stat_if.sv
 rtl/fhd_alloc_if.sv
+rtl/fhd_alloc_pool_if.sv
 rtl/fhd_rupd_access_if.sv
 rtl/fhd_h3_fold.sv
 rtl/fhd_ram_sp.sv
@@ -46,7 +47,10 @@ rtl/fhd_rupd_copy.sv
 rtl/fhd_rupd_skip.sv
 rtl/fhd_rupd.sv
 rtl/fhd_alloc_defer.sv
+rtl/fhd_alloc_regfile.sv
 rtl/fhd_alloc_list.sv
+rtl/fhd_alloc_node_lists.sv
+rtl/fhd_alloc_node_word.sv
 rtl/fhd_alloc_node.sv
 rtl/fhd_alloc.sv
 rtl/fhd_aupd_hash.sv

@@ -14,15 +14,17 @@ module fhd_alloc
           fhd_stat_if.alloc  stat
 );
 
-  logic [       STAMP_W-1:0] now;
-  logic [       STAMP_W-1:0] release_stamp;
-  logic [         POOLS-1:0] pool_req;
-  logic [         POOLS-1:0] pool_ack;
-  logic [         POOLS-1:0] pool_granted;
-  logic [         POOLS-1:0] pool_from_reserve;
-  logic [         POOLS-1:0][BLOCK_ADDR_W-1:0] pool_grant_base;
-  logic [         POOLS-1:0] pool_defer_full;
-  logic [         POOLS-1:0] pool_start_ok;
+  logic [STAMP_W-1:0] now;
+  logic [STAMP_W-1:0] release_stamp;
+  logic [POOLS-1:0] pool_req;
+  logic [POOLS-1:0] pool_ack;
+  logic [POOLS-1:0] pool_granted;
+  logic [POOLS-1:0] pool_from_reserve;
+  logic [POOLS-1:0][BLOCK_ADDR_W-1:0] pool_grant_base;
+  logic [POOLS-1:0] pool_defer_full;
+  logic [POOLS-1:0] pool_start_ok;
+
+  fhd_alloc_pool_if pool_link[POOLS] ();
 
   // Count cycles for release stamps
   always_ff @(posedge clk) begin
@@ -42,9 +44,40 @@ module fhd_alloc
     end
   end
 
-  // Steer the request to its pool
-  for (genvar pool = 0; pool < POOLS; pool++) begin : g_req
+  // Steer the request to its pool and its bank port to the route engine
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_link
+    // Keep only the pool's own address bits, so that no constant high bit reaches the shared
+    // grant path
+    localparam logic [BLOCK_ADDR_W-1:0] GRANT_MASK = BLOCK_ADDR_W'((1 << $clog2(
+        POOL_ROWS[pool] + 1
+    )) - 1);
+
     assign pool_req[pool] = link.req && (link.pool == POOL_W'(unsigned'(pool)));
+    assign pool_link[pool].req = pool_req[pool];
+    assign pool_link[pool].op = link.op;
+    assign pool_link[pool].size_class = link.size_class;
+    assign pool_link[pool].base = link.base;
+    assign pool_link[pool].use_reserve = link.use_reserve;
+    assign pool_link[pool].refill = link.refill;
+    assign pool_link[pool].refill_class = link.refill_class;
+    assign pool_link[pool].hold = link.hold[pool];
+    assign pool_link[pool].now = now;
+    assign pool_link[pool].release_stamp = release_stamp;
+    assign pool_ack[pool] = pool_link[pool].ack;
+    assign pool_granted[pool] = pool_link[pool].granted;
+    assign pool_from_reserve[pool] = pool_link[pool].from_reserve;
+    assign pool_grant_base[pool] = pool_link[pool].grant_base & GRANT_MASK;
+    assign pool_defer_full[pool] = pool_link[pool].defer_full;
+    assign pool_start_ok[pool] = pool_link[pool].start_ok;
+
+    assign link.mem_req[pool] = pool_link[pool].mem_req;
+    assign link.mem_we[pool] = pool_link[pool].mem_we;
+    assign link.mem_addr[pool] = pool_link[pool].mem_addr;
+    assign link.mem_wdata[pool] = pool_link[pool].mem_wdata;
+    assign pool_link[pool].mem_ack = link.mem_ack[pool];
+    assign pool_link[pool].mem_rvalid = link.mem_rvalid[pool];
+    assign pool_link[pool].mem_rdata = link.mem_rdata[pool];
+    assign stat.pool_free[pool] = pool_link[pool].free_words;
   end
 
   // Level 0 and the result pool keep class-sized lists, and levels 1 to 10 merge
@@ -53,32 +86,9 @@ module fhd_alloc
       .ROWS(POOL_ROWS[0]),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_root_pool (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .req(pool_req[0]),
-      .op(link.op),
-      .size_class(link.size_class),
-      .base(link.base),
-      .use_reserve(link.use_reserve),
-      .refill(link.refill),
-      .refill_class(link.refill_class),
-      .hold(link.hold[0]),
-      .ack(pool_ack[0]),
-      .granted(pool_granted[0]),
-      .from_reserve(pool_from_reserve[0]),
-      .grant_base(pool_grant_base[0]),
-      .now(now),
-      .release_stamp(release_stamp),
-      .defer_full(pool_defer_full[0]),
-      .start_ok(pool_start_ok[0]),
-      .mem_req(link.mem_req[0]),
-      .mem_we(link.mem_we[0]),
-      .mem_addr(link.mem_addr[0]),
-      .mem_wdata(link.mem_wdata[0]),
-      .mem_ack(link.mem_ack[0]),
-      .mem_rvalid(link.mem_rvalid[0]),
-      .mem_rdata(link.mem_rdata[0]),
-      .free_words(stat.pool_free[0])
+      .link (pool_link[0])
   );
 
   for (genvar pool = 1; pool < LEVELS; pool++) begin : g_node_pool
@@ -87,32 +97,9 @@ module fhd_alloc
         .ROWS(POOL_ROWS[pool]),
         .QUEUE_DEPTH(QUEUE_DEPTH)
     ) u_pool (
-        .clk(clk),
+        .clk  (clk),
         .rst_n(rst_n),
-        .req(pool_req[pool]),
-        .op(link.op),
-        .size_class(link.size_class),
-        .base(link.base),
-        .use_reserve(link.use_reserve),
-        .refill(link.refill),
-        .refill_class(link.refill_class),
-        .hold(link.hold[pool]),
-        .ack(pool_ack[pool]),
-        .granted(pool_granted[pool]),
-        .from_reserve(pool_from_reserve[pool]),
-        .grant_base(pool_grant_base[pool]),
-        .now(now),
-        .release_stamp(release_stamp),
-        .defer_full(pool_defer_full[pool]),
-        .start_ok(pool_start_ok[pool]),
-        .mem_req(link.mem_req[pool]),
-        .mem_we(link.mem_we[pool]),
-        .mem_addr(link.mem_addr[pool]),
-        .mem_wdata(link.mem_wdata[pool]),
-        .mem_ack(link.mem_ack[pool]),
-        .mem_rvalid(link.mem_rvalid[pool]),
-        .mem_rdata(link.mem_rdata[pool]),
-        .free_words(stat.pool_free[pool])
+        .link (pool_link[pool])
     );
   end
 
@@ -121,32 +108,9 @@ module fhd_alloc
       .ROWS(POOL_ROWS[POOL_RESULT]),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_result_pool (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .req(pool_req[POOL_RESULT]),
-      .op(link.op),
-      .size_class(link.size_class),
-      .base(link.base),
-      .use_reserve(link.use_reserve),
-      .refill(link.refill),
-      .refill_class(link.refill_class),
-      .hold(link.hold[POOL_RESULT]),
-      .ack(pool_ack[POOL_RESULT]),
-      .granted(pool_granted[POOL_RESULT]),
-      .from_reserve(pool_from_reserve[POOL_RESULT]),
-      .grant_base(pool_grant_base[POOL_RESULT]),
-      .now(now),
-      .release_stamp(release_stamp),
-      .defer_full(pool_defer_full[POOL_RESULT]),
-      .start_ok(pool_start_ok[POOL_RESULT]),
-      .mem_req(link.mem_req[POOL_RESULT]),
-      .mem_we(link.mem_we[POOL_RESULT]),
-      .mem_addr(link.mem_addr[POOL_RESULT]),
-      .mem_wdata(link.mem_wdata[POOL_RESULT]),
-      .mem_ack(link.mem_ack[POOL_RESULT]),
-      .mem_rvalid(link.mem_rvalid[POOL_RESULT]),
-      .mem_rdata(link.mem_rdata[POOL_RESULT]),
-      .free_words(stat.pool_free[POOL_RESULT])
+      .link (pool_link[POOL_RESULT])
   );
 
   // Return the addressed pool's answer. Only that pool acknowledges.

@@ -5,32 +5,41 @@ module fhd_alloc_defer
   import fhd_alloc_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH = fhd_alloc_pkg::DEFER_DEPTH,
+    parameter int unsigned BASE_W = BLOCK_ADDR_W,
+    parameter bit CLASS_QUERY = 1'b1,
     localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH)
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
-    input  logic [      STAMP_W-1:0] now,
-    input  logic [      STAMP_W-1:0] release_stamp,
+    input  logic   [    STAMP_W-1:0] now,
+    input  logic   [    STAMP_W-1:0] release_stamp,
     input  logic                     push,
     input  defer_t                   push_entry,
     input  logic                     pop,
     output defer_t                   head,
     output logic                     head_due,
-    output logic [QUEUE_INDEX_W:0]   due_count,
+    output logic   [QUEUE_INDEX_W:0] due_count,
     output logic                     full,
     output logic                     pending,
     output logic                     due_step,
     output defer_t                   due_entry,
-    input  logic [      CLASS_W-1:0] query_class,
+    // Only pools without merging ask for a block of one class
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic   [    CLASS_W-1:0] query_class,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                     class_pending
 );
 
+  // Block bases keep only the pool's own address bits
   typedef struct packed {
-    defer_t             entry;
+    logic [BASE_W-1:0]  base;
+    logic [CLASS_W-1:0] size_class;
+    logic               refill;
+    logic [CLASS_W-1:0] refill_class;
     logic [STAMP_W-1:0] release_stamp;
   } slot_t;
 
-  slot_t                     slots      [QUEUE_DEPTH];
+  slot_t                     slots       [QUEUE_DEPTH];
   logic  [QUEUE_INDEX_W-1:0] read_index;
   logic  [QUEUE_INDEX_W-1:0] due_index;
   logic  [QUEUE_INDEX_W-1:0] write_index;
@@ -38,19 +47,39 @@ module fhd_alloc_defer
   logic  [  QUEUE_INDEX_W:0] waiting;
   logic  [      STAMP_W-1:0] due_wait;
 
+  // The stamp of a slot is read apart
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic defer_t entry_of(input slot_t slot);
+    return
+    '{
+        base: BLOCK_ADDR_W'(slot.base),
+        size_class: slot.size_class,
+        refill: slot.refill,
+        refill_class: slot.refill_class
+    }
+    ;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Store entries in arrival order
   always_ff @(posedge clk) begin
     if (push) begin
-      slots[write_index] <= '{entry: push_entry, release_stamp: release_stamp};
+      slots[write_index] <= '{
+          base: BASE_W'(push_entry.base),
+          size_class: push_entry.size_class,
+          refill: push_entry.refill,
+          refill_class: push_entry.refill_class,
+          release_stamp: release_stamp
+      };
     end
   end
 
   // Entries fall due in queue order, because stamps follow publishing order. The entry at the
   // due index is never more than FREE_DELAY cycles from its stamp, so the signed difference
   // cannot wrap.
-  assign due_wait = now - slots[due_index].release_stamp;
-  assign due_step = (waiting != '0) && !due_wait[STAMP_W-1];
-  assign due_entry = slots[due_index].entry;
+  assign due_wait  = now - slots[due_index].release_stamp;
+  assign due_step  = (waiting != '0) && !due_wait[STAMP_W-1];
+  assign due_entry = entry_of(slots[due_index]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,23 +105,27 @@ module fhd_alloc_defer
     end
   end
 
-  assign head = slots[read_index].entry;
+  assign head = entry_of(slots[read_index]);
   assign head_due = (due_count != '0);
   assign full = (count == (QUEUE_INDEX_W + 1)'(QUEUE_DEPTH));
   assign pending = (count != '0);
 
   // Look for a waiting block of the class in hand. Blocks that refill a reserve never reach a
   // free list whole, so they do not count.
-  always_comb begin
-    class_pending = 1'b0;
-    for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
-      logic [QUEUE_INDEX_W-1:0] age;
-      age = QUEUE_INDEX_W'(index) - read_index;
-      if ((QUEUE_INDEX_W + 1)'(age) < count && !slots[index].entry.refill
-          && slots[index].entry.size_class == query_class) begin
-        class_pending = 1'b1;
+  if (CLASS_QUERY) begin : g_class_query
+    always_comb begin
+      class_pending = 1'b0;
+      for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+        logic [QUEUE_INDEX_W-1:0] age;
+        age = QUEUE_INDEX_W'(index) - read_index;
+        if ((QUEUE_INDEX_W + 1)'(age) < count && !slots[index].refill
+            && slots[index].size_class == query_class) begin
+          class_pending = 1'b1;
+        end
       end
     end
+  end else begin : g_no_class_query
+    assign class_pending = 1'b0;
   end
 
 endmodule

@@ -30,6 +30,38 @@ package fhd_alloc_pkg;
       RESULT_ROWS
   };
 
+  // States of a node pool's sequencer, which its word access module decodes as well
+  typedef enum logic [4:0] {
+    NODE_INIT,
+    NODE_IDLE,
+    NODE_POP,
+    NODE_CLEAR_FIRST,
+    NODE_CLEAR_LAST,
+    NODE_RESPOND,
+    NODE_REFILL_FIRST,
+    NODE_REFILL_LAST,
+    NODE_REFILL_DONE,
+    NODE_BELOW,
+    NODE_BELOW_HEAD,
+    NODE_ABOVE,
+    NODE_UNLINK,
+    NODE_UNLINK_PREV_READ,
+    NODE_UNLINK_PREV_WRITE,
+    NODE_UNLINK_NEXT_READ,
+    NODE_UNLINK_NEXT_WRITE,
+    NODE_MERGED,
+    NODE_PUSH_OLD_READ,
+    NODE_PUSH_OLD_WRITE,
+    NODE_PUSH_FIRST,
+    NODE_PUSH_LAST
+  } node_state_e;
+
+  // Address bits of a node pool, wide enough for the largest class even in a pool smaller
+  // than it
+  function automatic int unsigned node_addr_w(input int unsigned rows);
+    return $clog2((rows + 1 > 128) ? rows + 1 : 128);
+  endfunction
+
   // BLOCK_CHECK answers whether a take would be granted, and changes nothing but the pool's
   // hold, which keeps releases out until the insert's take in that pool
   typedef enum logic [1:0] {
@@ -102,13 +134,21 @@ package fhd_alloc_pkg;
     logic [CLASS_W-1:0]      refill_class;
   } defer_t;
 
-  function automatic logic [BLOCK_WORDS_W-1:0] class_size(input logic [CLASS_W-1:0] size_class);
-    class_size = '0;
+  // Words of every class code, zero past the last class
+  typedef logic [(1 << CLASS_W)-1:0][BLOCK_WORDS_W-1:0] class_words_t;
+
+  function automatic class_words_t class_words_table();
+    class_words_table = '0;
     for (int unsigned c = 0; c < SIZE_CLASSES; c++) begin
-      if (size_class == CLASS_W'(c)) begin
-        class_size = BLOCK_WORDS_W'(CLASS_SIZE[c]);
-      end
+      class_words_table[c] = BLOCK_WORDS_W'(CLASS_SIZE[c]);
     end
+  endfunction
+
+  localparam class_words_t CLASS_WORDS = class_words_table();
+
+  // Read the class size from a table, because a compare per class costs far more gates
+  function automatic logic [BLOCK_WORDS_W-1:0] class_size(input logic [CLASS_W-1:0] size_class);
+    return CLASS_WORDS[size_class];
   endfunction
 
   // Smallest class that holds the given number of words
@@ -121,14 +161,24 @@ package fhd_alloc_pkg;
     end
   endfunction
 
-  // Largest class that fits in the given number of words
-  function automatic logic [CLASS_W-1:0] class_within(input logic [BLOCK_WORDS_W-1:0] words);
-    class_within = '0;
-    for (int unsigned c = 0; c < SIZE_CLASSES; c++) begin
-      if (CLASS_SIZE[c] <= 32'(words)) begin
-        class_within = CLASS_W'(c);
+  // Largest class that fits in each number of words
+  typedef logic [(1 << BLOCK_WORDS_W)-1:0][CLASS_W-1:0] words_class_t;
+
+  function automatic words_class_t class_within_table();
+    class_within_table = '0;
+    for (int unsigned words = 0; words < (1 << BLOCK_WORDS_W); words++) begin
+      for (int unsigned c = 0; c < SIZE_CLASSES; c++) begin
+        if (CLASS_SIZE[c] <= words) begin
+          class_within_table[words] = CLASS_W'(c);
+        end
       end
     end
+  endfunction
+
+  localparam words_class_t CLASS_WITHIN = class_within_table();
+
+  function automatic logic [CLASS_W-1:0] class_within(input logic [BLOCK_WORDS_W-1:0] words);
+    return CLASS_WITHIN[words];
   endfunction
 
   // Free list of a block of the given size: the largest class within it, and the top list for

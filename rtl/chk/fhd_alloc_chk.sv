@@ -11,32 +11,34 @@ module fhd_alloc_chk
     parameter int unsigned WORD_ADDR_W = 10,
     localparam int unsigned RESERVE_CLASSES = reserve_fit_classes(POOL, ROWS)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 req,
-    input block_op_e                            op,
-    input logic      [     CLASS_W-1:0]         size_class,
-    input logic      [BLOCK_ADDR_W-1:0]         base,
-    input logic                                 hold,
-    input logic                                 ack,
-    input logic                                 granted,
-    input logic                                 from_reserve,
-    input logic      [BLOCK_ADDR_W-1:0]         grant_base,
-    input logic                                 defer_push,
-    input logic                                 defer_pop,
-    input logic                                 defer_full,
-    input logic                                 due_step,
-    input defer_t                               due_entry,
-    input logic                                 idle,
-    input logic                                 ready,
-    input logic      [ POOL_FREE_W-1:0]         free_words,
-    input logic      [     CLASSES-1:0]         reserve_valid,
-    input logic      [      WORD_ADDR_W-1:0]         reserve_base [CLASSES],
-    input logic                                 mem_req,
-    input logic                                 mem_we,
-    input logic      [BLOCK_ADDR_W-1:0]         mem_addr,
-    input logic      [ALLOC_WORD_W-1:0]         mem_wdata,
-    input logic                                 mem_ack
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         req,
+    input block_op_e                    op,
+    input logic      [     CLASS_W-1:0] size_class,
+    input logic      [BLOCK_ADDR_W-1:0] base,
+    input logic                         hold,
+    input logic                         ack,
+    input logic                         granted,
+    input logic                         from_reserve,
+    input logic      [BLOCK_ADDR_W-1:0] grant_base,
+    input logic                         defer_push,
+    input logic                         defer_pop,
+    input logic                         defer_full,
+    input logic                         due_step,
+    input defer_t                       due_entry,
+    input logic                         idle,
+    input logic                         ready,
+    input logic      [ POOL_FREE_W-1:0] free_words,
+    input logic      [     CLASSES-1:0] reserve_valid,
+    input logic                         reserve_write,
+    input logic      [     CLASS_W-1:0] reserve_write_class,
+    input logic      [ WORD_ADDR_W-1:0] reserve_write_base,
+    input logic                         mem_req,
+    input logic                         mem_we,
+    input logic      [BLOCK_ADDR_W-1:0] mem_addr,
+    input logic      [ALLOC_WORD_W-1:0] mem_wdata,
+    input logic                         mem_ack
 );
 
   localparam int unsigned COUNT_W = 24;
@@ -49,26 +51,26 @@ module fhd_alloc_chk
     WORD_RESERVE
   } word_e;
 
-  logic                   take_done;
-  logic                   free_done;
-  logic [  COUNT_W-1:0]   request_words;
-  logic [  COUNT_W-1:0]   due_words;
-  logic [  COUNT_W-1:0]   due_refill_words;
-  logic [  COUNT_W-1:0]   taken;
-  logic [  COUNT_W-1:0]   deferred;
-  logic [  COUNT_W-1:0]   refilling;
-  logic [  COUNT_W-1:0]   reserved;
-  logic                   balanced;
-  logic                   grant_clash;
-  logic                   defer_clash;
-  logic                   grant_marked;
-  logic                   tag_clash;
-  logic                   refill_marked;
-  logic [  CLASSES-1:0]   reserve_rise;
-  logic [  CLASSES-1:0]   reserve_seen;
+  logic                take_done;
+  logic                free_done;
+  logic  [COUNT_W-1:0] request_words;
+  logic  [COUNT_W-1:0] due_words;
+  logic  [COUNT_W-1:0] due_refill_words;
+  logic  [COUNT_W-1:0] taken;
+  logic  [COUNT_W-1:0] deferred;
+  logic  [COUNT_W-1:0] refilling;
+  logic  [COUNT_W-1:0] reserved;
+  logic                balanced;
+  logic                grant_clash;
+  logic                defer_clash;
+  logic                grant_marked;
+  logic                tag_clash;
+  logic                refill_marked;
+  logic  [CLASSES-1:0] reserve_rise;
+  logic  [CLASSES-1:0] reserve_seen;
 
-  word_e                  owner  [ROWS];
-  logic                   marked [ROWS];
+  word_e               owner            [ROWS];
+  logic                marked           [ROWS];
 
   assign take_done = req && ack && op == BLOCK_TAKE && granted;
   assign free_done = req && ack && op == BLOCK_FREE;
@@ -117,11 +119,9 @@ module fhd_alloc_chk
     if (MERGING && mem_req && mem_ack && mem_we && is_tag(mem_wdata)) begin
       tag_clash = 32'(mem_addr) >= ROWS || owner[32'(mem_addr)] != WORD_FREE;
     end
-    for (int unsigned index = 0; index < CLASSES; index++) begin
-      if (MERGING && reserve_rise[index] && ready) begin
-        refill_marked = refill_marked || marked[32'(reserve_base[index])]
-            || marked[32'(reserve_base[index])+32'(class_size(CLASS_W'(index)))-1];
-      end
+    if (MERGING && reserve_write && ready) begin
+      refill_marked = marked[32'(reserve_write_base)]
+          || marked[32'(reserve_write_base)+32'(class_size(reserve_write_class))-1];
     end
   end
 
@@ -130,7 +130,7 @@ module fhd_alloc_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned word = 0; word < ROWS; word++) begin
-        owner[word] <= (word >= ROWS - reserve_fit_words(POOL, ROWS)) ? WORD_RESERVE : WORD_FREE;
+        owner[word]  <= (word >= ROWS - reserve_fit_words(POOL, ROWS)) ? WORD_RESERVE : WORD_FREE;
         marked[word] <= 1'b1;
       end
       taken <= '0;
@@ -168,7 +168,9 @@ module fhd_alloc_chk
           request_words : '0);
       deferred <= deferred + (defer_push ? request_words : '0) - (due_step ? due_words : '0);
       refilling <= refilling + (due_step ? due_refill_words : '0) - ((reserve_rise != '0 && ready)
-          ? refill_words(reserve_rise) : '0);
+          ? refill_words(
+          reserve_rise
+      ) : '0);
     end
   end
 
@@ -183,8 +185,9 @@ module fhd_alloc_chk
 
   // A refill counts in the reserve from the cycle its reserve class turns valid
   assign balanced = 32'(free_words) + 32'(taken) + 32'(deferred) + 32'(refilling)
-      - ((reserve_rise != '0 && ready) ? 32'(refill_words(reserve_rise)) : 0) + 32'(reserved)
-      == ROWS;
+      - ((reserve_rise != '0 && ready) ? 32'(refill_words(
+      reserve_rise
+  )) : 0) + 32'(reserved) == ROWS;
 
   // Never hand out a word that is taken, deferred, free in another block or in reserve
   a_grant_owner :
@@ -225,18 +228,31 @@ module fhd_alloc_chk
 
   // Memory requests are held unchanged until granted
   a_mem_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mem_req && !mem_ack |=> mem_req && $stable(mem_we) && $stable(mem_addr)
-      && $stable(mem_wdata));
+  assert property (@(posedge clk) disable iff (!rst_n) mem_req && !mem_ack |=> mem_req && $stable(
+      mem_we
+  ) && $stable(
+      mem_addr
+  ) && $stable(
+      mem_wdata
+  ));
 
   // Every access stays inside the pool
   a_mem_in_pool :
   assert property (@(posedge clk) disable iff (!rst_n) mem_req |-> 32'(mem_addr) < ROWS);
 
+  // Every request names a class of the pool
+  a_class_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) req |-> 32'(size_class) < CLASSES);
+
   // Block requests are held until acknowledged
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req && !ack |=> req && $stable(op) && $stable(size_class) && $stable(base));
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> req && $stable(
+      op
+  ) && $stable(
+      size_class
+  ) && $stable(
+      base
+  ));
 
 endmodule
 
@@ -249,30 +265,32 @@ bind fhd_alloc_node fhd_alloc_chk #(
 ) u_alloc_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .req(req),
-    .op(op),
-    .size_class(size_class),
-    .base(base),
-    .hold(hold),
-    .ack(ack),
-    .granted(granted),
-    .from_reserve(from_reserve),
-    .grant_base(grant_base),
+    .req(link.req),
+    .op(link.op),
+    .size_class(link.size_class),
+    .base(link.base),
+    .hold(link.hold),
+    .ack(link.ack),
+    .granted(link.granted),
+    .from_reserve(link.from_reserve),
+    .grant_base(link.grant_base),
     .defer_push(defer_push),
     .defer_pop(defer_pop),
-    .defer_full(defer_full),
+    .defer_full(link.defer_full),
     .due_step(due_step),
     .due_entry(due_entry),
-    .idle(state == S_IDLE),
-    .ready(state != S_INIT),
-    .free_words(free_words),
+    .idle(state == NODE_IDLE),
+    .ready(state != NODE_INIT),
+    .free_words(link.free_words),
     .reserve_valid(reserve_valid),
-    .reserve_base(reserve_addr),
-    .mem_req(mem_req),
-    .mem_we(mem_we),
-    .mem_addr(mem_addr),
-    .mem_wdata(mem_wdata),
-    .mem_ack(mem_ack)
+    .reserve_write(reserve_refill),
+    .reserve_write_class(refill_index),
+    .reserve_write_base(span_base),
+    .mem_req(link.mem_req),
+    .mem_we(link.mem_we),
+    .mem_addr(link.mem_addr),
+    .mem_wdata(link.mem_wdata),
+    .mem_ack(link.mem_ack)
 );
 
 bind fhd_alloc_list fhd_alloc_chk #(
@@ -284,28 +302,30 @@ bind fhd_alloc_list fhd_alloc_chk #(
 ) u_alloc_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .req(req),
-    .op(op),
-    .size_class(size_class),
-    .base(base),
-    .hold(hold),
-    .ack(ack),
-    .granted(granted),
-    .from_reserve(from_reserve),
-    .grant_base(grant_base),
+    .req(link.req),
+    .op(link.op),
+    .size_class(link.size_class),
+    .base(link.base),
+    .hold(link.hold),
+    .ack(link.ack),
+    .granted(link.granted),
+    .from_reserve(link.from_reserve),
+    .grant_base(link.grant_base),
     .defer_push(defer_push),
     .defer_pop(defer_pop),
-    .defer_full(defer_full),
+    .defer_full(link.defer_full),
     .due_step(due_step),
     .due_entry(due_entry),
     .idle(state == S_IDLE),
     .ready(1'b1),
-    .free_words(free_words),
+    .free_words(link.free_words),
     .reserve_valid(reserve_valid),
-    .reserve_base(reserve_addr),
-    .mem_req(mem_req),
-    .mem_we(mem_we),
-    .mem_addr(mem_addr),
-    .mem_wdata(mem_wdata),
-    .mem_ack(mem_ack)
+    .reserve_write(reserve_refill),
+    .reserve_write_class(defer_head.refill_class),
+    .reserve_write_base(POOL_ADDR_W'(defer_head.base)),
+    .mem_req(link.mem_req),
+    .mem_we(link.mem_we),
+    .mem_addr(link.mem_addr),
+    .mem_wdata(link.mem_wdata),
+    .mem_ack(link.mem_ack)
 );

@@ -16,9 +16,13 @@ COMMON := \
 	$(REPO)/rtl/fhd_rupd_pkg.sv \
 	$(REPO)/rtl/fhd_stat_if.sv \
 	$(REPO)/rtl/fhd_alloc_if.sv \
+	$(REPO)/rtl/fhd_alloc_pool_if.sv \
 	$(REPO)/rtl/fhd_rupd_access_if.sv \
 	$(REPO)/rtl/fhd_alloc_defer.sv \
+	$(REPO)/rtl/fhd_alloc_regfile.sv \
 	$(REPO)/rtl/fhd_alloc_list.sv \
+	$(REPO)/rtl/fhd_alloc_node_lists.sv \
+	$(REPO)/rtl/fhd_alloc_node_word.sv \
 	$(REPO)/rtl/fhd_alloc_node.sv \
 	$(REPO)/rtl/fhd_alloc.sv \
 	$(REPO)/rtl/chk/fhd_alloc_chk.sv

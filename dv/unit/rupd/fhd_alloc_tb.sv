@@ -145,9 +145,11 @@ module fhd_alloc_tb
 
     always_comb begin
       node_bump[pool] = 32'(u_alloc.g_node_pool[pool].u_pool.bump);
-      node_head_valid[pool] = u_alloc.g_node_pool[pool].u_pool.head_valid;
+      node_head_valid[pool] = u_alloc.g_node_pool[pool].u_pool.u_lists.head_valid;
+      // The list heads sit in the low half of the register file rows
       for (int unsigned list = 0; list < NODE_LISTS; list++) begin
-        node_head[pool][list] = 32'(u_alloc.g_node_pool[pool].u_pool.head_addr[list]);
+        node_head[pool][list] = 32'(u_alloc.g_node_pool[pool].u_pool.u_lists.u_rows.g_flops.mem[list])
+            % (1 << $clog2(TB_POOL_ROWS[pool] + 1));
       end
       pool_quiet[pool] = u_alloc.g_node_pool[pool].u_pool.state
           == NODE_IDLE
@@ -174,12 +176,12 @@ module fhd_alloc_tb
           merged_both <= merged_both + 32'(below_free);
         end
         if (u_alloc.g_node_pool[pool].u_pool.state == NODE_ABOVE
-            && u_alloc.g_node_pool[pool].u_pool.release_end
+            && u_alloc.g_node_pool[pool].u_pool.end_sum
             == u_alloc.g_node_pool[pool].u_pool.bump) begin
           lowered_bump <= lowered_bump + 1;
         end
         if (u_alloc.g_node_pool[pool].u_pool.state == NODE_RESPOND
-            && u_alloc.g_node_pool[pool].u_pool.rest_size != '0) begin
+            && u_alloc.g_node_pool[pool].u_pool.part_size != '0) begin
           split_takes <= split_takes + 1;
         end
         if (u_alloc.g_node_pool[pool].u_pool.state == NODE_UNLINK_PREV_READ
