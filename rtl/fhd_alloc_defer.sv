@@ -7,6 +7,7 @@ module fhd_alloc_defer
     parameter int unsigned QUEUE_DEPTH = fhd_alloc_pkg::DEFER_DEPTH,
     parameter int unsigned BASE_W = BLOCK_ADDR_W,
     parameter bit CLASS_QUERY = 1'b1,
+    parameter bit STORE_CLASS = 1'b1,
     localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH)
 ) (
     input  logic                     clk,
@@ -49,15 +50,15 @@ module fhd_alloc_defer
 
   // The stamp of a slot is read apart
   /* verilator lint_off UNUSEDSIGNAL */
+  // A pool of one class and no reserve keeps no class or refill in its slots
   function automatic defer_t entry_of(input slot_t slot);
-    return
-    '{
-        base: BLOCK_ADDR_W'(slot.base),
-        size_class: slot.size_class,
-        refill: slot.refill,
-        refill_class: slot.refill_class
-    }
-    ;
+    entry_of = '0;
+    entry_of.base = BLOCK_ADDR_W'(slot.base);
+    if (STORE_CLASS) begin
+      entry_of.size_class = slot.size_class;
+      entry_of.refill = slot.refill;
+      entry_of.refill_class = slot.refill_class;
+    end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

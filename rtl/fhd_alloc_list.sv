@@ -122,7 +122,8 @@ module fhd_alloc_list
   fhd_alloc_defer #(
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .BASE_W(POOL_ADDR_W),
-      .CLASS_QUERY(1'b1)
+      .CLASS_QUERY(1'b1),
+      .STORE_CLASS(CLASSES > 1)
   ) u_defer (
       .clk(clk),
       .rst_n(rst_n),

@@ -302,6 +302,10 @@ module fhd_alloc_node
     endcase
   end
 
+  // A lower neighbour's base is already the push block's, and an upper one starts at the span's
+  // end
+  assign unlink_base = unlink_upper ? end_sum : push_base;
+
   fhd_alloc_node_word #(
       .POOL(POOL),
       .ROWS(ROWS)
@@ -573,7 +577,7 @@ module fhd_alloc_node
             state <= NODE_ABOVE;
           end else if (access_done) begin
             if (read_is_tag) begin
-              unlink_base <= size_sum;
+              push_base <= size_sum;
               part_size <= read_size;
               unlink_upper <= 1'b0;
               state <= (read_size == addr_t'(1)) ? NODE_UNLINK : NODE_BELOW_HEAD;
@@ -598,7 +602,6 @@ module fhd_alloc_node
             state <= NODE_MERGED;
           end else if (access_done) begin
             if (read_is_tag) begin
-              unlink_base <= end_sum;
               part_size <= read_size;
               unlink_upper <= 1'b1;
               state <= NODE_UNLINK;
@@ -617,9 +620,6 @@ module fhd_alloc_node
             state <= NODE_UNLINK_PREV_READ;
           end
           push_size <= size_sum;
-          if (!unlink_upper) begin
-            push_base <= unlink_base;
-          end
         end
 
         NODE_UNLINK_PREV_READ: begin

@@ -17,6 +17,8 @@ module fhd_alloc_chk
     input block_op_e                    op,
     input logic      [     CLASS_W-1:0] size_class,
     input logic      [BLOCK_ADDR_W-1:0] base,
+    input logic                         refill,
+    input logic      [     CLASS_W-1:0] refill_class,
     input logic                         hold,
     input logic                         ack,
     input logic                         granted,
@@ -244,6 +246,11 @@ module fhd_alloc_chk
   a_class_in_pool :
   assert property (@(posedge clk) disable iff (!rst_n) req |-> 32'(size_class) < CLASSES);
 
+  // Only a pool with a reserve is asked to refill one
+  a_refill_in_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req && op == BLOCK_DEFER && refill |-> 32'(refill_class) + 1 <= RESERVE_CLASSES);
+
   // Block requests are held until acknowledged
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> req && $stable(
@@ -269,6 +276,8 @@ bind fhd_alloc_node fhd_alloc_chk #(
     .op(link.op),
     .size_class(link.size_class),
     .base(link.base),
+    .refill(link.refill),
+    .refill_class(link.refill_class),
     .hold(link.hold),
     .ack(link.ack),
     .granted(link.granted),
@@ -306,6 +315,8 @@ bind fhd_alloc_list fhd_alloc_chk #(
     .op(link.op),
     .size_class(link.size_class),
     .base(link.base),
+    .refill(link.refill),
+    .refill_class(link.refill_class),
     .hold(link.hold),
     .ack(link.ack),
     .granted(link.granted),
