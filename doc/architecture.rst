@@ -323,6 +323,27 @@ Each pool runs one operation at a time (a take, a check or a release) with all i
 
 The route engine's own accesses take priority over the allocator's at every update port. A command starts only when no pool has more than two releases due and not done, and its publishing write waits until every pool's deferred-free queue (four entries) has room, because a command unlinks at most one block per pool.
 
+Pool structure
+^^^^^^^^^^^^^^
+
+``fhd_alloc`` steers each request to its pool over one ``fhd_alloc_pool_if`` per pool and returns the addressed pool's answer to the route engine. A node pool is built from three modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fhd_alloc_node``
+     - the sequencer of takes, checks and releases, the bump pointer, the free-word count and the deferred-free queue (``fhd_alloc_defer``)
+   * - ``fhd_alloc_node_lists``
+     - the non-empty flags of the lists and of the reserve, the priority encoder over the lists above the request's class, and the register file of list heads and reserve blocks
+   * - ``fhd_alloc_node_word``
+     - the tag word decode and encode, the address of every tag and link access, and the two adders that the sequencer shares between block ends and sizes
+
+Each pool keeps its list heads and reserve addresses in a register file (``fhd_alloc_regfile``) with one row per class, the list head in the low half and the reserve block in the high half. Synthesis maps it to one ASAP7 ``fakeregfile_32x46`` macro per pool, and simulation, the proofs (``FHD_FLOP_REGFILES``) and arrays of at most 64 bits use flip-flops with the same timing. Only the non-empty flags are flops, because a take tests all of them in one cycle. The other state is read one row at a time. The register file returns a row in the cycle after its address, so the sequencer presents the list it will hold in the next cycle (``list_next``). A take therefore chooses its list in the request cycle and reads the head in the next one, the cycle in which it requests the head word from the memory, so no request input reaches the memory port in the same cycle. A reserve draw reads its class's row in the same way and answers with the row in the following cycle. A node pool writes the carved reserve addresses into the register file while it clears the edge words of the reserve blocks after reset, and the root and result pools, which have no such sweep, keep a flag per class that selects the carved address until the class's first refill.
+
+The grant address is valid only with a granted take.
+
 Cuckoo tables
 -------------
 
