@@ -49,6 +49,10 @@ module fhd_alloc_node
   logic                          access_done;
 
   // Lists, bump pointer and reserve
+  // The non-empty flags of the lists, for the benches that inspect the pool
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      LISTS-1:0] head_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          head_read_valid;
   addr_t                         head_read_addr;
   logic                          head_write;
@@ -277,7 +281,8 @@ module fhd_alloc_node
       .reserve_refill(reserve_refill),
       .refill_class(refill_index),
       .refill_base(span_base),
-      .reserve_valid(reserve_valid)
+      .reserve_valid(reserve_valid),
+      .head_valid(head_valid)
   );
 
   // One write port on the list heads: a pop, an unlinked head, a push

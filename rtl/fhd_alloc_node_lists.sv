@@ -43,12 +43,12 @@ module fhd_alloc_node_lists
     input  logic                   reserve_refill,
     input  logic [    CLASS_W-1:0] refill_class,
     input  logic [POOL_ADDR_W-1:0] refill_base,
-    output logic [      LISTS-1:0] reserve_valid
+    output logic [      LISTS-1:0] reserve_valid,
+    output logic [      LISTS-1:0] head_valid
 );
 
   localparam logic [2*POOL_ADDR_W-1:0] HEAD_MASK = {{POOL_ADDR_W{1'b0}}, {POOL_ADDR_W{1'b1}}};
 
-  logic [        LISTS-1:0] head_valid;
   logic [        LISTS-1:0] above_mask;
   logic [2*POOL_ADDR_W-1:0] row_rdata;
   logic                     row_we;

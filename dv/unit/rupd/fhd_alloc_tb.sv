@@ -145,7 +145,7 @@ module fhd_alloc_tb
 
     always_comb begin
       node_bump[pool] = 32'(u_alloc.g_node_pool[pool].u_pool.bump);
-      node_head_valid[pool] = u_alloc.g_node_pool[pool].u_pool.u_lists.head_valid;
+      node_head_valid[pool] = u_alloc.g_node_pool[pool].u_pool.head_valid;
       // The list heads sit in the low half of the register file rows
       for (int unsigned list = 0; list < NODE_LISTS; list++) begin
         node_head[pool][list] = 32'(u_alloc.g_node_pool[pool].u_pool.u_lists.u_rows.g_flops.mem[list])
