@@ -17,6 +17,7 @@ rtl/fhd_stash_if.sv
 rtl/fhd_stat_if.sv
 rtl/fhd_alloc_if.sv
 rtl/fhd_rupd_access_if.sv
+rtl/fhd_rupd_block_if.sv
 rtl/fhd_h3_fold.sv
 rtl/fhd_ram_sp.sv
 rtl/fhd_bank.sv
@@ -44,6 +45,10 @@ rtl/fhd_rupd_ports.sv
 rtl/fhd_rupd_walk.sv
 rtl/fhd_rupd_copy.sv
 rtl/fhd_rupd_skip.sv
+rtl/fhd_rupd_fresh.sv
+rtl/fhd_rupd_seq.sv
+rtl/fhd_rupd_blocks.sv
+rtl/fhd_rupd_bus.sv
 rtl/fhd_rupd.sv
 rtl/fhd_alloc_defer.sv
 rtl/fhd_alloc_list.sv

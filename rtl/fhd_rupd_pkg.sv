@@ -22,6 +22,23 @@ package fhd_rupd_pkg;
     SKIP_MERGE_SURVIVOR
   } skip_mode_e;
 
+  // Block work of the command in hand
+  typedef enum logic [1:0] {
+    PHASE_NONE,
+    PHASE_CHECK,
+    PHASE_TAKE,
+    PHASE_UNLINK
+  } block_phase_e;
+
+  // Owner of the engine's one bank access
+  typedef enum logic [2:0] {
+    OWNER_NONE,
+    OWNER_WALK,
+    OWNER_COPY,
+    OWNER_SKIP,
+    OWNER_PUBLISH
+  } access_owner_e;
+
   // Words on the engine's internal buses, wide enough for a level-7 row
   localparam int unsigned WORD_W = NODE_PORT_W;
 

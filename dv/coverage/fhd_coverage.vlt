@@ -28,8 +28,8 @@ coverage_off -file "*rtl/fhd_alloc_node.sv" -lines 795  // starts: default: stat
 coverage_off -file "*rtl/fhd_aupd_seq.sv" -lines 334-336  // starts: default: begin
 coverage_off -file "*rtl/fhd_ctl_disp.sv" -lines 77  // starts: default: state <= DISP_IDLE;
 coverage_off -file "*rtl/fhd_ctl_regs.sv" -lines 137  // starts: default: state <= AXIL_IDLE;
-coverage_off -file "*rtl/fhd_rupd.sv" -lines 814  // starts: default: state <= S_IDLE;
 coverage_off -file "*rtl/fhd_rupd_copy.sv" -lines 105  // starts: default: state <= C_IDLE;
+coverage_off -file "*rtl/fhd_rupd_seq.sv" -lines 575  // starts: default: state <= S_IDLE;
 coverage_off -file "*rtl/fhd_rupd_walk.sv" -lines 345  // starts: default: state <= W_IDLE;
 
 // Trie key stages between the probe and level 0, an empty loop at the current offsets

@@ -9,7 +9,7 @@ depth 28
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_rupd_pkg.sv fhd_bank_if.sv fhd_cmd_if.sv fhd_alloc_if.sv fhd_rupd_access_if.sv fhd_rupd_port_mux.sv fhd_rupd_ports.sv fhd_rupd_walk.sv fhd_rupd_copy.sv fhd_rupd_skip.sv fhd_rupd.sv fhd_rupd_formal.sv --top fhd_rupd_formal
+read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_rupd_pkg.sv fhd_bank_if.sv fhd_cmd_if.sv fhd_alloc_if.sv fhd_rupd_access_if.sv fhd_rupd_block_if.sv fhd_rupd_port_mux.sv fhd_rupd_ports.sv fhd_rupd_walk.sv fhd_rupd_copy.sv fhd_rupd_skip.sv fhd_rupd_fresh.sv fhd_rupd_seq.sv fhd_rupd_blocks.sv fhd_rupd_bus.sv fhd_rupd.sv fhd_rupd_formal.sv --top fhd_rupd_formal
 prep -top fhd_rupd_formal
 
 [files]
@@ -20,10 +20,15 @@ prep -top fhd_rupd_formal
 ../../rtl/fhd_cmd_if.sv
 ../../rtl/fhd_alloc_if.sv
 ../../rtl/fhd_rupd_access_if.sv
+../../rtl/fhd_rupd_block_if.sv
 ../../rtl/fhd_rupd_port_mux.sv
 ../../rtl/fhd_rupd_ports.sv
 ../../rtl/fhd_rupd_walk.sv
 ../../rtl/fhd_rupd_copy.sv
 ../../rtl/fhd_rupd_skip.sv
+../../rtl/fhd_rupd_fresh.sv
+../../rtl/fhd_rupd_seq.sv
+../../rtl/fhd_rupd_blocks.sv
+../../rtl/fhd_rupd_bus.sv
 ../../rtl/fhd_rupd.sv
 fhd_rupd_formal.sv

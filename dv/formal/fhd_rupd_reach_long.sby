@@ -16,7 +16,7 @@ depth 44
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_rupd_pkg.sv fhd_bank_if.sv fhd_cmd_if.sv fhd_alloc_if.sv fhd_rupd_access_if.sv fhd_rupd_port_mux.sv fhd_rupd_ports.sv fhd_rupd_walk.sv fhd_rupd_copy.sv fhd_rupd_skip.sv fhd_rupd.sv fhd_rupd_formal.sv --top fhd_rupd_formal
+read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_rupd_pkg.sv fhd_bank_if.sv fhd_cmd_if.sv fhd_alloc_if.sv fhd_rupd_access_if.sv fhd_rupd_block_if.sv fhd_rupd_port_mux.sv fhd_rupd_ports.sv fhd_rupd_walk.sv fhd_rupd_copy.sv fhd_rupd_skip.sv fhd_rupd_fresh.sv fhd_rupd_seq.sv fhd_rupd_blocks.sv fhd_rupd_bus.sv fhd_rupd.sv fhd_rupd_formal.sv --top fhd_rupd_formal
 prep -top fhd_rupd_formal
 chformal -cover -remove c:c_merge_survivor_published
 
@@ -28,10 +28,15 @@ chformal -cover -remove c:c_merge_survivor_published
 ../../rtl/fhd_cmd_if.sv
 ../../rtl/fhd_alloc_if.sv
 ../../rtl/fhd_rupd_access_if.sv
+../../rtl/fhd_rupd_block_if.sv
 ../../rtl/fhd_rupd_port_mux.sv
 ../../rtl/fhd_rupd_ports.sv
 ../../rtl/fhd_rupd_walk.sv
 ../../rtl/fhd_rupd_copy.sv
 ../../rtl/fhd_rupd_skip.sv
+../../rtl/fhd_rupd_fresh.sv
+../../rtl/fhd_rupd_seq.sv
+../../rtl/fhd_rupd_blocks.sv
+../../rtl/fhd_rupd_bus.sv
 ../../rtl/fhd_rupd.sv
 fhd_rupd_formal.sv

@@ -17,6 +17,7 @@ COMMON := \
 	$(REPO)/rtl/fhd_stat_if.sv \
 	$(REPO)/rtl/fhd_alloc_if.sv \
 	$(REPO)/rtl/fhd_rupd_access_if.sv \
+	$(REPO)/rtl/fhd_rupd_block_if.sv \
 	$(REPO)/rtl/fhd_alloc_defer.sv \
 	$(REPO)/rtl/fhd_alloc_list.sv \
 	$(REPO)/rtl/fhd_alloc_node.sv \
@@ -35,6 +36,10 @@ RUPD := \
 	$(REPO)/rtl/fhd_rupd_walk.sv \
 	$(REPO)/rtl/fhd_rupd_copy.sv \
 	$(REPO)/rtl/fhd_rupd_skip.sv \
+	$(REPO)/rtl/fhd_rupd_fresh.sv \
+	$(REPO)/rtl/fhd_rupd_seq.sv \
+	$(REPO)/rtl/fhd_rupd_blocks.sv \
+	$(REPO)/rtl/fhd_rupd_bus.sv \
 	$(REPO)/rtl/fhd_rupd.sv \
 	$(REPO)/rtl/chk/fhd_rupd_chk.sv \
 	$(CURDIR)/fhd_rupd_tb.sv
