@@ -30,6 +30,14 @@ module fhd_rupd_chk
     input logic                                            alloc_ack,
     input logic                                            alloc_granted,
     input logic                                            alloc_from_reserve,
+    input logic       [      POOL_W-1:0]                   alloc_pool,
+    input logic       [     CLASS_W-1:0]                   alloc_size_class,
+    input logic                                            alloc_refill,
+    input logic       [     CLASS_W-1:0]                   alloc_refill_class,
+    input logic       [       POOLS-1:0]                   unlink_mask,
+    input logic       [       POOLS-1:0][     CLASS_W-1:0] unlink_class,
+    input logic       [       POOLS-1:0]                   reserve_mask,
+    input logic       [       POOLS-1:0][     CLASS_W-1:0] reserve_class,
     input skip_mode_e                                      skip_mode,
     input logic                                            walk_req,
     input logic       [      BANK_W-1:0]                   walk_bank
@@ -120,6 +128,20 @@ module fhd_rupd_chk
   a_take_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(alloc_req && alloc_ack && alloc_op == BLOCK_TAKE) || alloc_granted);
+
+  // A delete that draws a pool's reserve unlinks a block of that pool of the class drawn or
+  // larger, and the release of that block gives the class back
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_reserve
+    a_reserve_given_back :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done && status == ST_OK && reserve_mask[pool]
+        |-> unlink_mask[pool] && unlink_class[pool] >= reserve_class[pool]);
+  end
+
+  a_refill_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_req && alloc_op == BLOCK_DEFER && alloc_refill
+      |-> reserve_mask[alloc_pool] && alloc_refill_class <= alloc_size_class);
 
   a_check_on_insert :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,17 +240,25 @@ bind fhd_rupd fhd_rupd_chk u_rupd_chk (
     .own_addr(own_addr),
     .own_wdata(own_wdata),
     .own_ack(own_ack),
-    .publishing(state == S_PUBLISH),
-    .need_mask(need_mask),
-    .taken_mask(taken_mask),
-    .block_base(block_base),
-    .copy_pool(copy_pool),
-    .copy_class(copy_class),
+    .publishing(owner == OWNER_PUBLISH),
+    .need_mask(blocks.need_mask),
+    .taken_mask(blocks.taken_mask),
+    .block_base(blocks.block_base),
+    .copy_pool(blocks.copy_pool),
+    .copy_class(blocks.copy_class),
     .alloc_req(alloc.req),
     .alloc_op(alloc.op),
     .alloc_ack(alloc.ack),
     .alloc_granted(alloc.granted),
     .alloc_from_reserve(alloc.from_reserve),
+    .alloc_pool(alloc.pool),
+    .alloc_size_class(alloc.size_class),
+    .alloc_refill(alloc.refill),
+    .alloc_refill_class(alloc.refill_class),
+    .unlink_mask(blocks.unlink_mask),
+    .unlink_class(blocks.unlink_class),
+    .reserve_mask(blocks.reserve_mask),
+    .reserve_class(blocks.reserve_class),
     .skip_mode(skip_mode),
     .walk_req(walk_req),
     .walk_bank(walk_bank)
