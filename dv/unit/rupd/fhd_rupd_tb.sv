@@ -27,9 +27,11 @@ module fhd_rupd_bench
       360,
       1000
   };
-  // Tight pools: one level-8 row beyond the reserve, and a result pool that one level-7 array
-  // grown to 126 results fills exactly, after the two results of the chain that takes that row
+  // Tight pools: one level-8 row beyond the reserve, five level-10 rows beyond it, and a result
+  // pool that one level-7 array grown to 126 results fills exactly, after the two results of the
+  // chain that takes that row
   localparam int unsigned TIGHT_RESULT_WORDS = 1283;
+  localparam int unsigned TIGHT_LEVEL10_WORDS = 5;
   localparam int unsigned TIGHT_ROWS[POOLS] = '{
       LEVEL_ROWS[0],
       LEVEL_ROWS[1],
@@ -41,7 +43,7 @@ module fhd_rupd_bench
       LEVEL_ROWS[7],
       reserve_words(8) + 1,
       LEVEL_ROWS[9],
-      LEVEL_ROWS[10],
+      reserve_words(10) + TIGHT_LEVEL10_WORDS,
       reserve_words(POOL_RESULT) + TIGHT_RESULT_WORDS
   };
   localparam int unsigned MODE_FULL = 0;
@@ -196,6 +198,7 @@ module fhd_rupd_bench
 
   int unsigned grants = 0;
   int unsigned reserve_grants = 0;
+  int unsigned reserve_draws[POOLS] = '{default: 0};
   int unsigned deletes = 0;
   int unsigned refusals = 0;
   int unsigned tag_reads = 0;
@@ -238,6 +241,33 @@ module fhd_rupd_bench
     endcase
   endfunction
 
+  function automatic logic [SIZE_CLASSES-1:0] pool_reserve(input int unsigned pool);
+    case (pool)
+      1: return SIZE_CLASSES'(u_alloc.g_node_pool[1].u_pool.reserve_valid);
+      2: return SIZE_CLASSES'(u_alloc.g_node_pool[2].u_pool.reserve_valid);
+      3: return SIZE_CLASSES'(u_alloc.g_node_pool[3].u_pool.reserve_valid);
+      4: return SIZE_CLASSES'(u_alloc.g_node_pool[4].u_pool.reserve_valid);
+      5: return SIZE_CLASSES'(u_alloc.g_node_pool[5].u_pool.reserve_valid);
+      6: return SIZE_CLASSES'(u_alloc.g_node_pool[6].u_pool.reserve_valid);
+      7: return SIZE_CLASSES'(u_alloc.g_node_pool[7].u_pool.reserve_valid);
+      8: return SIZE_CLASSES'(u_alloc.g_node_pool[8].u_pool.reserve_valid);
+      9: return SIZE_CLASSES'(u_alloc.g_node_pool[9].u_pool.reserve_valid);
+      10: return SIZE_CLASSES'(u_alloc.g_node_pool[10].u_pool.reserve_valid);
+      POOL_RESULT: return SIZE_CLASSES'(u_alloc.u_result_pool.reserve_valid);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Reserve classes a pool holds when whole
+  function automatic logic [SIZE_CLASSES-1:0] whole_reserve(input int unsigned pool);
+    logic [SIZE_CLASSES-1:0] classes;
+    classes = '0;
+    for (int unsigned size_class = 0; size_class < SIZE_CLASSES; size_class++) begin
+      classes[size_class] = (pool != 0) && (pool == POOL_RESULT || CLASS_SIZE[size_class] <= 66);
+    end
+    return classes;
+  endfunction
+
   function automatic logic [POOLS-1:0] release_starts();
     logic [POOLS-1:0] starts;
     starts[0] = u_alloc.u_root_pool.defer_pop;
@@ -265,6 +295,7 @@ module fhd_rupd_bench
         grants <= grants + 1;
         if (alloc_link.from_reserve) begin
           reserve_grants <= reserve_grants + 1;
+          reserve_draws[alloc_link.pool] <= reserve_draws[alloc_link.pool] + 1;
         end
       end else begin
         refusals <= refusals + 1;
@@ -1471,6 +1502,71 @@ module fhd_rupd_bench
     $display("%s: %s after %0d cycles", what, status.name(), cycles);
   endtask
 
+  // Wait for the deferred releases, then check that every pool holds its whole reserve
+  task automatic check_reserves(input string what);
+    repeat (200) @(posedge clk);
+    for (int unsigned pool = 1; pool < POOLS; pool++) begin
+      check(pool_reserve(pool) == whole_reserve(pool), $sformatf(
+            "%s: pool %0d reserve classes %h, whole %h", what, pool, pool_reserve(pool),
+            whole_reserve(pool)));
+    end
+  endtask
+
+  // Two level-9 nodes with two level-10 children each, holding one /66 apiece, so that a delete
+  // merges a node whose surviving child is regular and is copied into a one-row block
+  function automatic logic [ADDR_W-1:0] merge_addr(input int unsigned node, input int unsigned child);
+    return with_chunk(128'h2001_0db8_9a9a_0000 << 64 | (128'(node) << 90), 9, 11 + 40 * child);
+  endfunction
+
+  // A merge that draws the level-10 reserve, an insert that takes the space freed beside the
+  // refill, and a second merge that needs the same reserve class again
+  task automatic merge_reserve_test();
+    int unsigned draws;
+    $display("tight: two level-9 nodes with two regular level-10 children, level 10 full");
+    for (int unsigned node = 0; node < 2; node++) begin
+      for (int unsigned child = 0; child < 2; child++) begin
+        insert(make_route(VRF_W'(64 + node), FAMILY_V6, 66, merge_addr(node, child)), 1'b0);
+        repeat (200) @(posedge clk);
+      end
+    end
+    insert(make_route(10'd66, FAMILY_V6, 66, merge_addr(2, 0)), 1'b0);
+    repeat (200) @(posedge clk);
+    check(stat.pool_free[10] == '0, $sformatf("tight: %0d level-10 words free, none expected",
+                                              stat.pool_free[10]));
+    check_canonical("two level-9 nodes");
+    check_all(2);
+    check_reserves("level 10 filled");
+
+    $display("tight: delete a child, which copies the other into the level-10 reserve");
+    draws = reserve_draws[10];
+    delete_checked(make_route(10'd64, FAMILY_V6, 66, merge_addr(0, 1)), "first merge");
+    check(reserve_draws[10] == draws + 1, "first merge drew the level-10 reserve");
+    check_reserves("first merge");
+    check_pools();
+
+    $display("tight: an insert takes the word freed beside the refill");
+    insert(make_route(10'd67, FAMILY_V6, 66, merge_addr(3, 0)), 1'b0);
+    repeat (200) @(posedge clk);
+    check(stat.pool_free[10] == '0, $sformatf("tight: %0d level-10 words free before the second merge",
+                                              stat.pool_free[10]));
+
+    $display("tight: the second merge draws the same reserve class again");
+    draws = reserve_draws[10];
+    delete_checked(make_route(10'd65, FAMILY_V6, 66, merge_addr(1, 0)), "second merge");
+    check(reserve_draws[10] == draws + 1, "second merge drew the level-10 reserve");
+    check_reserves("second merge");
+    check_pools();
+
+    $display("tight: every route deleted");
+    for (int unsigned vrf = 64; vrf < 68; vrf++) begin
+      delete_all(VRF_W'(vrf), FAMILY_V6, 1);
+    end
+    check(routes.size() == 0, $sformatf("%0d routes left", routes.size()));
+    check_reserves("merge routes deleted");
+    check_pools();
+    report_progress("tight merge reserve");
+  endtask
+
   // Start again from empty pools and an empty root table
   task automatic restart();
     @(negedge clk);
@@ -1758,6 +1854,8 @@ module fhd_rupd_bench
       reserve_refill_test();
       restart();
       insert_check_test();
+      restart();
+      merge_reserve_test();
     end else if (MODE == MODE_FULL) begin
       directed_tests();
       delete_tests();
@@ -1834,6 +1932,7 @@ module fhd_rupd_tb;
 
   localparam int unsigned BENCHES = 3;
   localparam string BENCH_NAMES[BENCHES] = '{"full pools", "small pools", "tight pools"};
+  localparam string BENCH_KEYS[BENCHES] = '{"full", "small", "tight"};
 
   logic        [BENCHES-1:0] start = '0;
   logic        [BENCHES-1:0] finished;
@@ -1853,11 +1952,18 @@ module fhd_rupd_tb;
     );
   end
 
-  // Run the benches one after another
+  // Run the benches one after another, or only the one that +bench=full, small or tight names
   initial begin
+    string only;
     passed_total = 0;
     failed_total = 0;
+    only = "";
+    void'($value$plusargs("bench=%s", only));
     for (int unsigned bench = 0; bench < BENCHES; bench++) begin
+      if (only != "" && only != BENCH_KEYS[bench]) begin
+        $display("bench: %s not run, +bench=%s", BENCH_NAMES[bench], only);
+        continue;
+      end
       $display("bench: %s", BENCH_NAMES[bench]);
       start[bench] = 1'b1;
       wait (finished[bench]);
