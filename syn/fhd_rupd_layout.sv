@@ -53,21 +53,23 @@ module fhd_rupd_layout
     output logic                    alloc_use_reserve,
     output logic                    alloc_refill,
     output logic [     CLASS_W-1:0] alloc_refill_class,
+    output logic [       POOLS-1:0] alloc_hold,
     output logic                    alloc_publish,
     input  logic                    alloc_ack,
     input  logic                    alloc_granted,
     input  logic                    alloc_from_reserve,
     input  logic [BLOCK_ADDR_W-1:0] alloc_grant_base,
+    input  logic                    alloc_defer_room,
+    input  logic                    alloc_start_room,
 
-    // Free-list link words
-    input  logic                    mem_req,
-    input  logic                    mem_we,
-    input  logic [      POOL_W-1:0] mem_pool,
-    input  logic [BLOCK_ADDR_W-1:0] mem_addr,
-    input  logic [      LINK_W-1:0] mem_wdata,
-    output logic                    mem_ack,
-    output logic                    mem_rvalid,
-    output logic [      LINK_W-1:0] mem_rdata
+    // Tag and link words, one path per pool
+    input  logic [POOLS-1:0]                   mem_req,
+    input  logic [POOLS-1:0]                   mem_we,
+    input  logic [POOLS-1:0][BLOCK_ADDR_W-1:0] mem_addr,
+    input  logic [POOLS-1:0][ALLOC_WORD_W-1:0] mem_wdata,
+    output logic [POOLS-1:0]                   mem_ack,
+    output logic [POOLS-1:0]                   mem_rvalid,
+    output logic [POOLS-1:0][ALLOC_WORD_W-1:0] mem_rdata
 );
 
   fhd_cmd_if cmd ();
@@ -132,15 +134,17 @@ module fhd_rupd_layout
   assign alloc_use_reserve = alloc.use_reserve;
   assign alloc_refill = alloc.refill;
   assign alloc_refill_class = alloc.refill_class;
+  assign alloc_hold = alloc.hold;
   assign alloc_publish = alloc.publish;
   assign alloc.ack = alloc_ack;
   assign alloc.granted = alloc_granted;
   assign alloc.from_reserve = alloc_from_reserve;
   assign alloc.grant_base = alloc_grant_base;
+  assign alloc.defer_room = alloc_defer_room;
+  assign alloc.start_room = alloc_start_room;
 
   assign alloc.mem_req = mem_req;
   assign alloc.mem_we = mem_we;
-  assign alloc.mem_pool = mem_pool;
   assign alloc.mem_addr = mem_addr;
   assign alloc.mem_wdata = mem_wdata;
   assign mem_ack = alloc.mem_ack;
