@@ -252,6 +252,24 @@ Route updates
 
 Publishing writes of successive commands are at least 48 cycles apart. A lookup presents its last table request 38 cycles after acceptance and has made its last table read by cycle 39, so it overlaps at most one publishing write and sees the tables either before or after it. Without this fence, a lookup could read a node before one command and a result word after a later replace, and return a next hop that no table state held.
 
+The engine is split by function into the modules below. The sequencer and the block keeper meet on ``fhd_rupd_block_if``, and the walk and the skip row work reach the banks through ``fhd_rupd_access_if`` and the sequencer's access routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fhd_rupd_seq``
+     - Command capture, the state machine and plan of each command, the fresh path rows (``fhd_rupd_fresh``), array copies (``fhd_rupd_copy``), the publishing write, and the routing of every access to its bank (``fhd_rupd_bus``)
+   * - ``fhd_rupd_walk``
+     - The walk from the root table, with the node, prefix, skip rows and deepest surviving ancestor it finds
+   * - ``fhd_rupd_skip``
+     - Skip row splits and merges
+   * - ``fhd_rupd_blocks``
+     - Checks, takes and deferrals of blocks, and the reserve class drawn in each pool
+   * - ``fhd_rupd_ports``
+     - A request register per bank update port, shared with the allocator's tag and link words
+
 A /48 insert sets a bit of its level-7 node's /48 bitmap and copies the node's result array with the new result in place. A lone /48 gets a fresh level-7 node, and the path above it, like any other insert below the deepest existing node. Level-8 internal bit 0 is never used. A level-7 node is removed upward only when all three of its bitmaps are empty.
 
 Skip rows and canonical form
@@ -314,7 +332,27 @@ Level 0 holds one-word roots, and a result word is a 20-bit next hop in which ev
 Reserve
 ^^^^^^^
 
-Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset. A node pool clears the tag from the first and last word of every reserve block once the reset sweep releases the node memories' update cycles, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k, the block it unlinks in the same pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released and merges like any other block.
+Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset. A node pool clears the tag from the first and last word of every reserve block once the reset sweep releases the node memories' update cycles, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k in a pool, the block it unlinks in that pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released and merges like any other block.
+
+A delete takes at most one block, and always in a pool where the same delete unlinks a block of the same class or a larger one, so its own release gives back every reserve class it draws. The deletes that take a block are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delete
+     - Block taken
+     - Block unlinked in the same pool
+   * - A prefix of a node that keeps other results, n results before
+     - Result pool, n - 1 words
+     - The node's result array, n words
+   * - The last entry of a node, whose deepest surviving ancestor at level L had c children (c of at least 2) and is a root, keeps a prefix or keeps two or more children
+     - Level L + 1, c - 1 words
+     - The ancestor's child array, c words
+   * - The last entry of a node, whose surviving ancestor at level L (not a root) is left with no prefix and one regular child, which is copied for the merged skip row
+     - Level L + 1, one word
+     - The ancestor's two-row child array
+
+Every other delete takes no block: a node that keeps its children loses its last result, an ancestor loses its only child, a node left with one child and no prefix merges around a child that already sits in a one-row block, a surviving skip row is absorbed, or the VRF empties. The route engine records for each pool whether its take came from the reserve and which class it drew, and marks the block it unlinks in that pool with that class, whichever array the command copies. The route engine's checker asserts, for every delete that completes, that each pool whose reserve it drew also unlinked a block of at least the class drawn.
 
 Atomic pool operations and the room gate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
