@@ -129,10 +129,9 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Route capacity with the merging allocator is shown only by the testbench's replay of the capacity loads (`CAPACITY_ARGS=+replay`), which follows the specified allocation order, split and merging at word level: at the declared sizes it refuses nothing in the prefix-order load of the whole rated table, the 90 percent random-order load and the churn after it, on table seeds 1, 2 and 3. The block itself has not run `make capacity` at full scale since merging was built, so no block figure exists for those loads, their update times at full lookup load, or the 127-entry arrays at levels 7 and 10 with releases pending. The replay runs one command at a time and finishes every release before the next command, while the block releases 64 cycles after publishing with several commands in flight, so the replay is optimistic and the declared sizes hold no margin for that difference. Its churn draws its own pairs by the test's rule, so it is not the block's exact sequence.
 - Allocator area: fhd_alloc is 80,339 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which a unit must be split for layout and over the 63,426 of the allocator before merging. Every node pool's allocator is about 7,000 cells of flop list heads, reserve addresses and port multiplexers. Sharing one merging engine among several pools was not tried.
 - Allocator timing: the unit wrapper of fhd_alloc misses 360 MHz at the slow corner after synthesis by 15 ps (total negative slack -21 ps, data pins) on a path from the route engine's size class through a node pool's address selection to its memory request, with 833 ps of port delay on each side (`make pnr-synth FHD_UNIT=alloc`). The whole reduced and full-size builds have not been synthesized since the change.
-- A delete that draws a reserve block in a pool other than the one of the array it copies (a skip row merge that copies a surviving node into a fresh one-row block) marks no block for the refill, so that reserve class stays empty. `fhd_alloc_chk` asserts that a refill finds its class empty, and no test has reached this case.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
 - Layout: only fhd_res has been laid out clean. Its tiles and flip-flops share one clock tree (`-no_insertion_delay`, leaf groups of at most 10 sinks within 20 um, the upper tile of each stack flipped so a way's clock and address pins meet, and a band of rows joining the two channels, all in `syn/config.mk` and `syn/fhd_macro_place.tcl`), yet the flip-flop tree still spreads about 160 ps at WC, the flow inserted 1,656 hold buffers after clock tree synthesis and 285 after global routing, and hold at BC is +5.1 ps against the tiles' 50 ps hold time. fhd_ctl was started with the same settings and stopped before it finished, to free the machine. The earlier fhd_ctl runs did not finish detailed routing (best global-route figures: setup +774.0 ps at WC and +932.5 ps at BC, hold +54.2 and +32.8 ps).
-- Layout not run: fhd_key, the two halves of fhd_trie (levels 0 to 5, 24,355 cells with 12 tiles, and levels 6 to 10 with the best-match register, 22,552 cells with 10 tiles; `syn/fhd_trie_head_layout.sv` and `syn/fhd_trie_tail_layout.sv`), the two parts of fhd_acl (the stash alone and the rest; their wrappers have only been elaborated), and the three parts of fhd_aupd (`syn/fhd_aupd_rows_layout.sv` 39,629 cells, `fhd_aupd_path_layout.sv` 31,775 and `fhd_aupd_stash_scan_layout.sv` 4,436, leaving about 12,500 cells of fhd_aupd's own logic, sequencer and hashes unwrapped). fhd_alloc (80,339 cells) and fhd_rupd are not split yet. The trie and ACL wrappers repeat a little wiring from their units, so they can drift from the RTL. The fhd_aupd rows part has 8,603 port bits, far more than the pin edge that crowded fhd_ctl.
+- Layout not run: fhd_key, the two halves of fhd_trie (levels 0 to 5, 24,355 cells with 12 tiles, and levels 6 to 10 with the best-match register, 22,552 cells with 10 tiles; `syn/fhd_trie_head_layout.sv` and `syn/fhd_trie_tail_layout.sv`), the two parts of fhd_acl (the stash alone and the rest; their wrappers have only been elaborated), and the three parts of fhd_aupd (`syn/fhd_aupd_rows_layout.sv` 39,629 cells, `fhd_aupd_path_layout.sv` 31,775 and `fhd_aupd_stash_scan_layout.sv` 4,436, leaving about 12,500 cells of fhd_aupd's own logic, sequencer and hashes unwrapped). fhd_alloc (80,339 cells) is not split yet. fhd_rupd (62,091 cells through `syn/fhd_rupd_layout.sv`) is split into five parts, each synthesized alone through its wrapper (`make pnr-synth FHD_UNIT=rupd_seq`, and likewise `rupd_walk`, `rupd_skip`, `rupd_ports` and `rupd_blocks`), and none has been laid out. Their 71,738 cells are 9,647 more than the whole engine's, and 8,151 of those are BUFx2 buffers that the parts add at their ports. A few paths cross two parts with no register between them (the block keeper's block base through the sequencer's copy address to the bank ports), so each part's port budgets time them in pieces that do not add up to one cycle. The trie and ACL wrappers repeat a little wiring from their units, so they can drift from the RTL. The fhd_aupd rows part has 8,603 port bits, far more than the pin edge that crowded fhd_ctl.
 - Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 5, two groups over 15 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 171 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists, and the design guide gives only tile-outline estimates.
 - Full-size synthesis (`make synth`) took 2 h 1 min of wall time on a machine shared with other work, over an hour.
 - Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, and only seed 1 of smoke and random has run on it, so X propagation is checked only by the Icarus reset run. `make gate` builds its 22 block libraries one after another, about 32 minutes on a shared 8-core machine. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL and were not repeated.
