@@ -142,15 +142,25 @@ package fhd_alloc_pkg;
     end
   endfunction
 
+`ifdef FHD_FORMAL_ALLOC
+  // Allocator proof size set, passed only by the allocator proofs: the first four classes in
+  // every pool but level 0
+  localparam int unsigned NODE_CLASSES = 4;
+  localparam int unsigned RESULT_CLASSES = 4;
+`else
+  localparam int unsigned NODE_CLASSES = 32'(class_of(BLOCK_WORDS_W'(MAX_CHILD_ARRAY))) + 1;
+  localparam int unsigned RESULT_CLASSES = SIZE_CLASSES;
+`endif
+
   // Level 0 holds roots only, and child arrays never pass MAX_CHILD_ARRAY nodes
   function automatic int unsigned pool_classes(input int unsigned pool);
     if (pool == 0) begin
       return 1;
     end
     if (pool == POOL_RESULT) begin
-      return SIZE_CLASSES;
+      return RESULT_CLASSES;
     end
-    return 32'(class_of(BLOCK_WORDS_W'(MAX_CHILD_ARRAY))) + 1;
+    return NODE_CLASSES;
   endfunction
 
   // Delete reserve: one block of every class a pool uses, none at level 0

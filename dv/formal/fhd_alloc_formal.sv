@@ -5,6 +5,11 @@ module fhd_alloc_formal
   import fhd_alloc_pkg::*;
 #(
     parameter  int unsigned POOL = POOL_RESULT,
+    parameter  int unsigned ROWS = 24,
+    parameter  int unsigned HELD = 3,
+    parameter  int unsigned RELEASE_DELAY = 4,
+    parameter  int unsigned QUEUE_DEPTH = 2,
+    parameter  int unsigned SCRIPT = 0,
     localparam int unsigned HELD_W = 2
 ) (
     input logic                    clk,
@@ -21,10 +26,6 @@ module fhd_alloc_formal
     input logic [BLOCK_ADDR_W-1:0] pick_word
 );
 
-  localparam int unsigned HELD = 3;
-  localparam int unsigned ROWS = 24;
-  localparam int unsigned RELEASE_DELAY = 4;
-  localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned COUNT_W = 12;
   localparam bit MERGING = (POOL != 0) && (POOL != POOL_RESULT);
   localparam int unsigned CLASSES = pool_classes(POOL);
@@ -35,6 +36,8 @@ module fhd_alloc_formal
   localparam logic [4:0] NODE_INIT = 5'd0;
   localparam logic [4:0] NODE_IDLE = 5'd1;
   localparam logic [4:0] NODE_REFILL_DONE = 5'd8;
+  localparam logic [4:0] NODE_BELOW = 5'd9;
+  localparam logic [4:0] NODE_ABOVE = 5'd11;
   localparam logic [2:0] LIST_IDLE = 3'd0;
 
   // Bits of a word that the pool reads: the type bit, the level count and the key field
@@ -81,6 +84,8 @@ module fhd_alloc_formal
 
   logic                                     take_done;
   logic                                     free_done;
+  logic                                     free_start;
+  logic                                     defer_pop;
   logic                                     defer_done;
   logic     [BLOCK_WORDS_W-1:0]             size;
   logic                                     grant_covers;
@@ -164,6 +169,7 @@ module fhd_alloc_formal
 
     assign due_step = u_pool.due_step;
     assign due_entry = u_pool.due_entry;
+    assign defer_pop = u_pool.defer_pop;
     assign idle = u_pool.state == NODE_IDLE;
     assign ready = u_pool.state != NODE_INIT;
 
@@ -218,6 +224,7 @@ module fhd_alloc_formal
 
     assign due_step = u_pool.due_step;
     assign due_entry = u_pool.due_entry;
+    assign defer_pop = u_pool.defer_pop;
     assign idle = u_pool.state == LIST_IDLE;
     assign ready = 1'b1;
     assign reserve_edge = 1'b0;
@@ -271,7 +278,8 @@ module fhd_alloc_formal
   end
 
   // Take or check within the pool's classes, and free or defer only a block in hand. A refill
-  // names a reserve class drawn earlier and smaller than the block.
+  // names a reserve class drawn earlier and no larger than the block, because a delete's copy
+  // can fall in the class of the array it replaces.
   always_comb begin
     legal = 1'b0;
     case (new_op)
@@ -281,10 +289,83 @@ module fhd_alloc_formal
       BLOCK_FREE, BLOCK_DEFER: begin
         legal = 32'(new_slot) < HELD && held_valid[new_slot]
             && (!new_refill || (new_op == BLOCK_DEFER && owed[new_refill_class]
-            && new_refill_class < held_class[new_slot]));
+            && new_refill_class <= held_class[new_slot]));
       end
       default: legal = 1'b0;
     endcase
+  end
+
+  // Command scripts of the cover jobs. Script 1 takes four one-word blocks and defers the
+  // first, the third, the second and the fourth, so the third release merges both ways and the
+  // last lowers the bump pointer. Script 2 fills the bump region, draws the reserve, frees the
+  // block above the first and defers the first with a refill, so the rest merges above.
+  typedef struct packed {
+    block_op_e              op;
+    logic [CLASS_W-1:0]     size_class;
+    logic [HELD_W-1:0]      slot;
+    logic                   use_reserve;
+    logic                   refill;
+  } script_step_t;
+
+  localparam int unsigned SCRIPT_STEPS = (SCRIPT == 1) ? 8 : 6;
+  localparam int unsigned SCRIPT_INDEX_W = 4;
+
+  function automatic script_step_t script_step(input logic [SCRIPT_INDEX_W-1:0] index);
+    script_step_t step;
+    step = '{op: BLOCK_TAKE, size_class: '0, slot: '0, use_reserve: 1'b0, refill: 1'b0};
+    if (SCRIPT == 1) begin
+      case (index)
+        4: step = '{op: BLOCK_DEFER, size_class: '0, slot: 2'd0, use_reserve: 1'b0, refill: 1'b0};
+        5: step = '{op: BLOCK_DEFER, size_class: '0, slot: 2'd2, use_reserve: 1'b0, refill: 1'b0};
+        6: step = '{op: BLOCK_DEFER, size_class: '0, slot: 2'd1, use_reserve: 1'b0, refill: 1'b0};
+        7: step = '{op: BLOCK_DEFER, size_class: '0, slot: 2'd3, use_reserve: 1'b0, refill: 1'b0};
+        default: ;
+      endcase
+    end else begin
+      case (index)
+        0: step.size_class = CLASS_W'(1);
+        3: step.use_reserve = 1'b1;
+        4: step = '{op: BLOCK_FREE, size_class: '0, slot: 2'd1, use_reserve: 1'b0, refill: 1'b0};
+        5: step = '{op: BLOCK_DEFER, size_class: '0, slot: 2'd0, use_reserve: 1'b0, refill: 1'b1};
+        default: ;
+      endcase
+    end
+    return step;
+  endfunction
+
+  logic [SCRIPT_INDEX_W-1:0] script_index;
+  script_step_t              script_next;
+
+  assign script_next = script_step(script_index);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      script_index <= '0;
+    end else if (!ack && !req && new_request && legal) begin
+      script_index <= script_index + 1'b1;
+    end
+  end
+
+  // Follow the script, one command after another, with every grant at once, no hold and no
+  // publishing write, so that every deferred block falls due at once
+  if (SCRIPT != 0) begin : g_script
+    always_comb begin
+      assume (bank_ack && !new_hold && !new_publish);
+      if (rst_n && !req && 32'(script_index) < SCRIPT_STEPS) begin
+        assume (new_request);
+      end
+      if (rst_n && !req && new_request) begin
+        assume (32'(script_index) < SCRIPT_STEPS);
+        assume (new_op == script_next.op);
+        assume (new_slot == script_next.slot);
+        assume (new_reserve == script_next.use_reserve);
+        assume (new_refill == script_next.refill);
+        assume (new_refill_class == '0);
+        if (script_next.op == BLOCK_TAKE) begin
+          assume (new_class == script_next.size_class);
+        end
+      end
+    end
   end
 
   // Raise a legal request and hold it until it is acknowledged. A new request waits one cycle
@@ -308,6 +389,7 @@ module fhd_alloc_formal
   // Decode finished requests
   assign take_done  = req && ack && op == BLOCK_TAKE && granted;
   assign free_done  = req && ack && op == BLOCK_FREE;
+  assign free_start = req && op == BLOCK_FREE && idle && !defer_pop;
   assign defer_done = req && ack && op == BLOCK_DEFER;
   assign size       = class_size(size_class);
 
@@ -363,7 +445,8 @@ module fhd_alloc_formal
   end
 
   // Follow the chosen word through grants, returns and releases, and note when it is the first
-  // or last word of a block in hand or deferred
+  // or last word of a block in hand or deferred. A returned block leaves the hand when the pool
+  // starts to merge it, because its tags are written before the acknowledgement.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       word_held     <= 1'b0;
@@ -375,7 +458,7 @@ module fhd_alloc_formal
         word_edge <= chosen_word == grant_base
             || chosen_word == grant_base + BLOCK_ADDR_W'(size) - 1'b1;
       end
-      if ((free_done || defer_done) && request_covers) begin
+      if ((free_start || defer_done) && request_covers) begin
         word_held <= 1'b0;
         word_edge <= defer_done && word_edge;
       end
@@ -412,6 +495,49 @@ module fhd_alloc_formal
   a_unmarked :
   assert property (@(posedge clk) !rst_n || !MERGING || !ready
       || !((word_edge && (word_held || word_deferred)) || reserve_edge) || !chosen_marked);
+
+  // Releases that merge, as the cover jobs look for them
+  if (MERGING) begin : g_merge
+    logic below_merged;
+    logic refill_release;
+    logic merge_below;
+    logic merge_above;
+    logic lower_bump;
+
+    assign merge_below = g_node.u_pool.state == NODE_BELOW
+        && g_node.u_pool.access_done && g_node.u_pool.read_is_tag;
+    assign merge_above = g_node.u_pool.state == NODE_ABOVE
+        && g_node.u_pool.release_end != g_node.u_pool.bump && g_node.u_pool.access_done
+        && g_node.u_pool.read_is_tag;
+    assign lower_bump = g_node.u_pool.state == NODE_ABOVE
+        && g_node.u_pool.release_end == g_node.u_pool.bump;
+
+    // Note whether the release in progress came from a refill or merged below
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        below_merged   <= 1'b0;
+        refill_release <= 1'b0;
+      end else if (idle) begin
+        below_merged   <= 1'b0;
+        refill_release <= defer_pop && g_node.u_pool.defer_head.refill;
+      end else if (merge_below) begin
+        below_merged <= 1'b1;
+      end
+    end
+
+    c_merge_both :
+    cover property (@(posedge clk) rst_n && below_merged && merge_above);
+
+    c_deferred_merge_both :
+    cover property (@(posedge clk) rst_n && below_merged && merge_above
+        && !g_node.u_pool.op_free);
+
+    c_lower_bump_merged :
+    cover property (@(posedge clk) rst_n && below_merged && lower_bump);
+
+    c_refill_rest_merged :
+    cover property (@(posedge clk) rst_n && refill_release && merge_above);
+  end
 
   // Count refill words that have reached the reserve
   if (MERGING) begin : g_refill_node
