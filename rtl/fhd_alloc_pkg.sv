@@ -6,7 +6,12 @@ package fhd_alloc_pkg;
   localparam int unsigned POOL_W = 4;
   localparam int unsigned BLOCK_ADDR_W = RESULT_ADDR_W;
   localparam int unsigned BLOCK_WORDS_W = 8;
+`ifdef FHD_FORMAL_ALLOC
+  // Release stamps of the allocator proofs, whose release delay is under eight cycles
+  localparam int unsigned STAMP_W = 4;
+`else
   localparam int unsigned STAMP_W = 8;
+`endif
 
   // Deferred blocks per pool. A command unlinks at most one block per pool, and publishing
   // writes wait while any pool's queue is full.

@@ -10,6 +10,7 @@ module fhd_alloc_formal
     parameter  int unsigned RELEASE_DELAY = 4,
     parameter  int unsigned QUEUE_DEPTH = 2,
     parameter  int unsigned SCRIPT = 0,
+    parameter  int unsigned LATENCY = (POOL == POOL_RESULT) ? LAT_RESULT : LAT_NODE,
     localparam int unsigned HELD_W = 2
 ) (
     input logic                    clk,
@@ -30,7 +31,6 @@ module fhd_alloc_formal
   localparam bit MERGING = (POOL != 0) && (POOL != POOL_RESULT);
   localparam int unsigned CLASSES = pool_classes(POOL);
   localparam int unsigned RESERVE_CLASSES = reserve_fit_classes(POOL, ROWS);
-  localparam int unsigned LATENCY = (POOL == POOL_RESULT) ? LAT_RESULT : LAT_NODE;
 
   // Encodings of the pools' states that the harness looks for
   localparam logic [4:0] NODE_INIT = 5'd0;
@@ -239,7 +239,9 @@ module fhd_alloc_formal
     end
   end
 
-  // Bank: grants come in any cycle the solver picks, and a word never written holds any value
+  // Bank: grants come in any cycle the solver picks, and a word never written holds any value.
+  // A read latency shorter than the bank's loses no behaviour, because the pool waits for the
+  // read data and the solver can hold back the grant instead.
   assign mem_ack = mem_req && bank_ack;
 
   always_ff @(posedge clk) begin
@@ -252,7 +254,7 @@ module fhd_alloc_formal
     if (!rst_n) begin
       read_valid <= '0;
     end else begin
-      read_valid <= {read_valid[LATENCY-2:0], mem_ack && !mem_we};
+      read_valid <= (read_valid << 1) | LATENCY'(mem_ack && !mem_we);
     end
     read_kept[0] <= (32'(mem_addr) < ROWS) ? memory[mem_addr] : '0;
     for (int unsigned stage = 1; stage < LATENCY; stage++) begin

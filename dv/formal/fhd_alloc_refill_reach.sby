@@ -1,18 +1,20 @@
-# Level-4 pool of 5 words at the allocator proof sizes (FHD_FORMAL_ALLOC), following command
-# script 2 of the harness with every grant at once and no hold. Covers a refill whose rest merges
-# with the free block above it.
+# Level-4 pool of 5 words at the allocator proof sizes, read latency 1, following command script
+# 2 of the harness with every grant at once. Covers a refill whose rest merges with the free
+# block above it.
 
 [options]
 mode cover
-depth 42
+depth 40
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FHD_REDUCED -D FHD_FORMAL_ALLOC fhd_pkg.sv fhd_alloc_pkg.sv fhd_alloc_defer.sv fhd_alloc_list.sv fhd_alloc_node.sv fhd_alloc_formal.sv -G POOL=4 -G ROWS=5 -G HELD=4 -G SCRIPT=2 --top fhd_alloc_formal
+read_slang -D SYNTHESIS -D FHD_REDUCED -D FHD_FORMAL_ALLOC fhd_pkg.sv fhd_alloc_pkg.sv fhd_alloc_defer.sv fhd_alloc_list.sv fhd_alloc_node.sv fhd_alloc_formal.sv -G POOL=4 -G ROWS=5 -G HELD=4 -G LATENCY=1 -G SCRIPT=2 --top fhd_alloc_formal
 prep -top fhd_alloc_formal
-chformal -cover -remove c:c_merge_both c:c_deferred_merge_both c:c_lower_bump_merged
+memory_map
+opt -fast
+chformal -cover -remove c:*c_merge_both c:*c_deferred_merge_both c:*c_lower_bump_merged
 
 [files]
 ../../rtl/fhd_pkg.sv
