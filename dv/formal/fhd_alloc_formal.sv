@@ -10,6 +10,7 @@ module fhd_alloc_formal
     parameter  int unsigned RELEASE_DELAY = 4,
     parameter  int unsigned QUEUE_DEPTH = 2,
     parameter  int unsigned SCRIPT = 0,
+    parameter  bit          GRANT_AT_ONCE = 1'b0,
     parameter  int unsigned LATENCY = (POOL == POOL_RESULT) ? LAT_RESULT : LAT_NODE,
     localparam int unsigned HELD_W = 2
 ) (
@@ -243,6 +244,15 @@ module fhd_alloc_formal
   // A read latency shorter than the bank's loses no behaviour, because the pool waits for the
   // read data and the solver can hold back the grant instead.
   assign mem_ack = mem_req && bank_ack;
+
+  // Grant every access at once in the deeper jobs. The pool is idle or waits for its own access
+  // while a grant is held back, so a late grant only moves the cycle in which the queue and the
+  // requests meet the operation, and those stay free.
+  if (GRANT_AT_ONCE) begin : g_grant
+    always_comb begin
+      assume (bank_ack);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (mem_ack && mem_we && 32'(mem_addr) < ROWS) begin
@@ -526,6 +536,12 @@ module fhd_alloc_formal
         below_merged <= 1'b1;
       end
     end
+
+    c_merge_below :
+    cover property (@(posedge clk) rst_n && merge_below);
+
+    c_merge_above :
+    cover property (@(posedge clk) rst_n && merge_above);
 
     c_merge_both :
     cover property (@(posedge clk) rst_n && below_merged && merge_above);

@@ -1,4 +1,5 @@
-# The result pool proof of fhd_alloc_own, four steps deeper, for make formal-long
+# The result pool proof of fhd_alloc_own, eight steps deeper, for make formal-long. The memories
+# are flattened into flip-flops, which the SMT solver handles far faster than arrays.
 
 [options]
 mode bmc
@@ -10,6 +11,8 @@ smtbmc yices
 [script]
 read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_alloc_pkg.sv fhd_alloc_defer.sv fhd_alloc_list.sv fhd_alloc_node.sv fhd_alloc_formal.sv --top fhd_alloc_formal
 prep -top fhd_alloc_formal
+memory_map
+opt -fast
 
 [files]
 ../../rtl/fhd_pkg.sv

@@ -14,7 +14,7 @@ read_slang -D SYNTHESIS -D FHD_REDUCED -D FHD_FORMAL_ALLOC fhd_pkg.sv fhd_alloc_
 prep -top fhd_alloc_formal
 memory_map
 opt -fast
-chformal -cover -remove c:*c_merge_both c:*c_deferred_merge_both c:*c_lower_bump_merged
+chformal -cover -remove c:*c_merge_below c:*c_merge_both c:*c_deferred_merge_both c:*c_lower_bump_merged
 
 [files]
 ../../rtl/fhd_pkg.sv
