@@ -33,12 +33,7 @@ module fhd_alloc_formal
   localparam int unsigned CLASSES = pool_classes(POOL);
   localparam int unsigned RESERVE_CLASSES = reserve_fit_classes(POOL, ROWS);
 
-  // Encodings of the pools' states that the harness looks for
-  localparam logic [4:0] NODE_INIT = 5'd0;
-  localparam logic [4:0] NODE_IDLE = 5'd1;
-  localparam logic [4:0] NODE_REFILL_DONE = 5'd8;
-  localparam logic [4:0] NODE_BELOW = 5'd9;
-  localparam logic [4:0] NODE_ABOVE = 5'd11;
+  // Idle encoding of the list pools' state
   localparam logic [2:0] LIST_IDLE = 3'd0;
 
   // Bits of a word that the pool reads: the type bit, the level count and the key field
@@ -134,7 +129,40 @@ module fhd_alloc_formal
     end
   end
 
+  // Pool link
+  fhd_alloc_pool_if u_link ();
+
+  assign u_link.req = req;
+  assign u_link.op = op;
+  assign u_link.size_class = size_class;
+  assign u_link.base = held_base[slot];
+  assign u_link.use_reserve = use_reserve;
+  assign u_link.refill = refill;
+  assign u_link.refill_class = refill_class;
+  assign u_link.hold = new_hold;
+  assign u_link.now = now;
+  assign u_link.release_stamp = release_stamp;
+  assign u_link.mem_ack = mem_ack;
+  assign u_link.mem_rvalid = read_valid[LATENCY-1];
+  assign u_link.mem_rdata = mem_rdata;
+
+  assign ack = u_link.ack;
+  assign granted = u_link.granted;
+  assign from_reserve = u_link.from_reserve;
+  assign grant_base = u_link.grant_base;
+  assign defer_full = u_link.defer_full;
+  assign start_ok = u_link.start_ok;
+  assign mem_req = u_link.mem_req;
+  assign mem_we = u_link.mem_we;
+  assign mem_addr = u_link.mem_addr;
+  assign mem_wdata = u_link.mem_wdata;
+  assign free_words = u_link.free_words;
+
   if (MERGING) begin : g_node
+    localparam int unsigned POOL_ADDR_W = node_addr_w(ROWS);
+
+    logic [POOL_ADDR_W-1:0] reserve_base[CLASSES];
+
     fhd_alloc_node #(
         .POOL(POOL),
         .ROWS(ROWS),
@@ -142,30 +170,7 @@ module fhd_alloc_formal
     ) u_pool (
         .clk(clk),
         .rst_n(rst_n),
-        .req(req),
-        .op(op),
-        .size_class(size_class),
-        .base(held_base[slot]),
-        .use_reserve(use_reserve),
-        .refill(refill),
-        .refill_class(refill_class),
-        .hold(new_hold),
-        .ack(ack),
-        .granted(granted),
-        .from_reserve(from_reserve),
-        .grant_base(grant_base),
-        .now(now),
-        .release_stamp(release_stamp),
-        .defer_full(defer_full),
-        .start_ok(start_ok),
-        .mem_req(mem_req),
-        .mem_we(mem_we),
-        .mem_addr(mem_addr),
-        .mem_wdata(mem_wdata),
-        .mem_ack(mem_ack),
-        .mem_rvalid(read_valid[LATENCY-1]),
-        .mem_rdata(mem_rdata),
-        .free_words(free_words)
+        .link(u_link.pool)
     );
 
     assign due_step = u_pool.due_step;
@@ -174,6 +179,13 @@ module fhd_alloc_formal
     assign idle = u_pool.state == NODE_IDLE;
     assign ready = u_pool.state != NODE_INIT;
 
+    // Reserve blocks, from the high half of each row of the pool's register file
+    always_comb begin
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        reserve_base[index] = u_pool.u_lists.u_rows.g_flops.mem[index][2*POOL_ADDR_W-1:POOL_ADDR_W];
+      end
+    end
+
     // Reserve words and edges, as the pool holds them
     always_comb begin
       reserve_words = '0;
@@ -181,8 +193,8 @@ module fhd_alloc_formal
       for (int unsigned index = 0; index < CLASSES; index++) begin
         if (u_pool.reserve_valid[index]) begin
           reserve_words = reserve_words + COUNT_W'(class_size(CLASS_W'(index)));
-          if (32'(chosen_word) == 32'(u_pool.reserve_addr[index])
-              || 32'(chosen_word) == 32'(u_pool.reserve_addr[index])
+          if (32'(chosen_word) == 32'(reserve_base[index])
+              || 32'(chosen_word) == 32'(reserve_base[index])
               + 32'(class_size(CLASS_W'(index))) - 1) begin
             reserve_edge = 1'b1;
           end
@@ -197,30 +209,7 @@ module fhd_alloc_formal
     ) u_pool (
         .clk(clk),
         .rst_n(rst_n),
-        .req(req),
-        .op(op),
-        .size_class(size_class),
-        .base(held_base[slot]),
-        .use_reserve(use_reserve),
-        .refill(refill),
-        .refill_class(refill_class),
-        .hold(new_hold),
-        .ack(ack),
-        .granted(granted),
-        .from_reserve(from_reserve),
-        .grant_base(grant_base),
-        .now(now),
-        .release_stamp(release_stamp),
-        .defer_full(defer_full),
-        .start_ok(start_ok),
-        .mem_req(mem_req),
-        .mem_we(mem_we),
-        .mem_addr(mem_addr),
-        .mem_wdata(mem_wdata),
-        .mem_ack(mem_ack),
-        .mem_rvalid(read_valid[LATENCY-1]),
-        .mem_rdata(mem_rdata),
-        .free_words(free_words)
+        .link(u_link.pool)
     );
 
     assign due_step = u_pool.due_step;
@@ -519,10 +508,10 @@ module fhd_alloc_formal
     assign merge_below = g_node.u_pool.state == NODE_BELOW
         && g_node.u_pool.access_done && g_node.u_pool.read_is_tag;
     assign merge_above = g_node.u_pool.state == NODE_ABOVE
-        && g_node.u_pool.release_end != g_node.u_pool.bump && g_node.u_pool.access_done
+        && g_node.u_pool.end_sum != g_node.u_pool.bump && g_node.u_pool.access_done
         && g_node.u_pool.read_is_tag;
     assign lower_bump = g_node.u_pool.state == NODE_ABOVE
-        && g_node.u_pool.release_end == g_node.u_pool.bump;
+        && g_node.u_pool.end_sum == g_node.u_pool.bump;
 
     // Note whether the release in progress came from a refill or merged below
     always_ff @(posedge clk) begin

@@ -11,7 +11,7 @@ depth 58
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FHD_REDUCED -D FHD_FORMAL_ALLOC fhd_pkg.sv fhd_alloc_pkg.sv fhd_alloc_defer.sv fhd_alloc_list.sv fhd_alloc_node.sv fhd_alloc_formal.sv -G POOL=4 -G ROWS=5 -G HELD=4 -G LATENCY=1 -G SCRIPT=1 --top fhd_alloc_formal
+read_slang -D SYNTHESIS -D FHD_REDUCED -D FHD_FLOP_REGFILES -D FHD_FORMAL_ALLOC fhd_pkg.sv fhd_alloc_pkg.sv fhd_alloc_pool_if.sv fhd_alloc_regfile.sv fhd_alloc_defer.sv fhd_alloc_list.sv fhd_alloc_node_lists.sv fhd_alloc_node_word.sv fhd_alloc_node.sv fhd_alloc_formal.sv -G POOL=4 -G ROWS=5 -G HELD=4 -G LATENCY=1 -G SCRIPT=1 --top fhd_alloc_formal
 prep -top fhd_alloc_formal
 memory_map
 opt -fast
@@ -20,7 +20,11 @@ chformal -cover -remove c:*c_refill_rest_merged
 [files]
 ../../rtl/fhd_pkg.sv
 ../../rtl/fhd_alloc_pkg.sv
+../../rtl/fhd_alloc_pool_if.sv
+../../rtl/fhd_alloc_regfile.sv
 ../../rtl/fhd_alloc_defer.sv
 ../../rtl/fhd_alloc_list.sv
+../../rtl/fhd_alloc_node_lists.sv
+../../rtl/fhd_alloc_node_word.sv
 ../../rtl/fhd_alloc_node.sv
 fhd_alloc_formal.sv
