@@ -1,7 +1,7 @@
 # Level-4 node pool of 24 words with merging, release delay 4, queue depth 2, bank grants in any
 # cycle and memory words that start with any contents. Depth 20 covers the reserve carving,
-# takes that clear their end words and deferrals. Releases that merge lie deeper, and only the
-# allocator bench and the top-level tests reach them.
+# takes that clear their end words and deferrals. Releases that merge lie deeper, and only
+# fhd_alloc_own_merge_long reaches them, at the smaller sizes of FHD_FORMAL_ALLOC.
 
 [options]
 mode bmc
