@@ -55,6 +55,7 @@ module fhd_alloc_chk
 
   logic                take_done;
   logic                free_done;
+  logic                freeing;
   logic  [COUNT_W-1:0] request_words;
   logic  [COUNT_W-1:0] due_words;
   logic  [COUNT_W-1:0] due_refill_words;
@@ -76,6 +77,11 @@ module fhd_alloc_chk
 
   assign take_done = req && ack && op == BLOCK_TAKE && granted;
   assign free_done = req && ack && op == BLOCK_FREE;
+
+  // A returned block's words are free from the start of its release, which writes the merged
+  // tag before it acknowledges
+  assign freeing = req && op == BLOCK_FREE && 32'(mem_addr) >= 32'(base)
+      && 32'(mem_addr) < 32'(base) + 32'(request_words);
   assign request_words = COUNT_W'(class_size(size_class));
   assign due_words = COUNT_W'(class_size(due_entry.size_class));
   assign due_refill_words = due_entry.refill ? COUNT_W'(class_size(due_entry.refill_class)) : '0;
@@ -119,7 +125,7 @@ module fhd_alloc_chk
       end
     end
     if (MERGING && mem_req && mem_ack && mem_we && is_tag(mem_wdata)) begin
-      tag_clash = 32'(mem_addr) >= ROWS || owner[32'(mem_addr)] != WORD_FREE;
+      tag_clash = 32'(mem_addr) >= ROWS || (owner[32'(mem_addr)] != WORD_FREE && !freeing);
     end
     if (MERGING && reserve_write && ready) begin
       refill_marked = marked[32'(reserve_write_base)]
