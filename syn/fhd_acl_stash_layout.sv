@@ -12,16 +12,22 @@ module fhd_acl_stash_layout
     input logic                   slot_sweep,
     input logic [SWEEP_ROW_W-1:0] slot_sweep_row,
 
-    // Stash write and read ports and contents
-    input  logic                                                      stash_wr_req,
-    input  logic [       STASH_INDEX_W-1:0]                           stash_wr_index,
-    input  logic [$bits(stash_entry_t)-1:0]                           stash_wr_entry,
-    output logic                                                      stash_wr_ack,
-    input  logic                                                      stash_rd_req,
-    input  logic [       STASH_INDEX_W-1:0]                           stash_rd_index,
-    output logic                                                      stash_rd_valid,
-    output logic [   $bits(acl_rule_t)-1:0]                           stash_rd_rule,
-    output logic [       STASH_ENTRIES-1:0][$bits(stash_entry_t)-1:0] stash_entries,
+    // Stash write and read ports
+    input  logic                            stash_wr_req,
+    input  logic [       STASH_INDEX_W-1:0] stash_wr_index,
+    input  logic [$bits(stash_entry_t)-1:0] stash_wr_entry,
+    output logic                            stash_wr_ack,
+    input  logic                            stash_rd_req,
+    input  logic [       STASH_INDEX_W-1:0] stash_rd_index,
+    output logic                            stash_rd_valid,
+    output logic [   $bits(acl_rule_t)-1:0] stash_rd_rule,
+
+    // Fields of every entry that the stash search reads
+    output logic [STASH_ENTRIES-1:0]                                          entry_valid,
+    output logic [STASH_ENTRIES-1:0][           TUPLE_W-1:0]                  entry_tuple,
+    output logic [STASH_ENTRIES-1:0][          ACL_WAYS-1:0][ACL_INDEX_W-1:0] entry_bucket,
+    output logic [STASH_ENTRIES-1:0][$bits(range_ref_t)-1:0]                  entry_range0,
+    output logic [STASH_ENTRIES-1:0][$bits(range_ref_t)-1:0]                  entry_range1,
 
     // Probe, one cycle after the ACL probe
     input logic                        probe_valid,
@@ -52,7 +58,17 @@ module fhd_acl_stash_layout
   assign stash.rd_index = stash_rd_index;
   assign stash_rd_valid = stash.rd_valid;
   assign stash_rd_rule = stash.rd_rule;
-  assign stash_entries = stash.entries;
+
+  // Bring out only the entry fields that the update engine reads. The rest of each entry has no
+  // reader outside the stash, so synthesis of the whole block drops those outputs, and as ports
+  // here they would add about 5,700 pins that the block does not have.
+  for (genvar entry = 0; entry < STASH_ENTRIES; entry++) begin : g_entry
+    assign entry_valid[entry]  = stash.entries[entry].valid;
+    assign entry_tuple[entry]  = stash.entries[entry].tuple;
+    assign entry_bucket[entry] = stash.entries[entry].bucket;
+    assign entry_range0[entry] = stash.entries[entry].rule.range0;
+    assign entry_range1[entry] = stash.entries[entry].rule.range1;
+  end
 
   assign candidates = winners;
 
