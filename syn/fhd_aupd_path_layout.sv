@@ -44,15 +44,20 @@ module fhd_aupd_path_layout
     output logic                                 finished,
     output logic                                 found,
     output logic [    MOVES_W-1:0]               moves,
-    output logic [    READS_W-1:0]               reads,
     output logic                                 path_way,
     output logic                                 path_slot,
     output logic                                 path_root,
     output logic                                 path_leaf,
     output logic                                 source_slot,
-    output logic [SEARCH_WAYS-1:0][BUCKET_W-1:0] move_index,
-    output logic [  ACL_BANKS-1:0][ACL_ROWS-1:0] acl_free
+    output logic [SEARCH_WAYS-1:0][BUCKET_W-1:0] move_index
 );
+
+  // Leave the read count and the free flags inside. Only the bound checker reads them, so
+  // synthesis of the whole unit drops them as outputs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [READS_W-1:0] reads;
+  logic [ACL_BANKS-1:0][ACL_ROWS-1:0] acl_free;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   fhd_aupd_path u_path (
       .clk(clk),
