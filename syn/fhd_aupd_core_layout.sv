@@ -1,4 +1,4 @@
-// Sequencer, hashes and requests of the ACL update unit with flat ports
+// Sequencer, hashes and port drive of the ACL update unit with flat ports
 
 module fhd_aupd_core_layout
   import fhd_pkg::*;
@@ -27,6 +27,7 @@ module fhd_aupd_core_layout
     output logic [ACL_BANKS-1:0]                  acl_port_req,
     output logic [ACL_BANKS-1:0]                  acl_port_we,
     output logic [ACL_BANKS-1:0][ACL_INDEX_W-1:0] acl_port_addr,
+    output logic [ACL_BANKS-1:0][  ACL_ROW_W-1:0] acl_port_wdata,
     input  logic [ACL_BANKS-1:0]                  acl_port_ack,
     input  logic [ACL_BANKS-1:0]                  acl_port_rvalid,
 
@@ -34,6 +35,7 @@ module fhd_aupd_core_layout
     output logic [HOST_WAYS-1:0]                   host_port_req,
     output logic [HOST_WAYS-1:0]                   host_port_we,
     output logic [HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_port_addr,
+    output logic [HOST_WAYS-1:0][  HOST_ROW_W-1:0] host_port_wdata,
     input  logic [HOST_WAYS-1:0]                   host_port_ack,
     input  logic [HOST_WAYS-1:0]                   host_port_rvalid,
 
@@ -44,25 +46,32 @@ module fhd_aupd_core_layout
     input  logic                            stash_wr_ack,
 
     // Captured command, rows and decisions from the row store
-    input logic [   $bits(family_e)-1:0]                   cmd_family,
-    input logic [           TUPLE_W-1:0]                   cmd_tuple,
-    input logic                                            cmd_enable,
-    input logic [  $bits(acl_key_t)-1:0]                   cmd_mask,
-    input logic [     RANGE_INDEX_W-1:0]                   cmd_range_index,
-    input logic [$bits(range_cfg_t)-1:0]                   cmd_range,
-    input logic [  $bits(aupd_op_t)-1:0]                   op,
-    input logic [ $bits(acl_rule_t)-1:0]                   rule,
-    input logic [         ACL_BANKS-1:0]                   acl_target,
-    input logic [          ACL_WAYS-1:0][ ACL_INDEX_W-1:0] acl_bucket,
-    input logic [         HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket,
-    input logic                                            stash_free_found,
-    input logic [     STASH_INDEX_W-1:0]                   stash_index,
-    input logic                                            stash_clear,
-    input logic                                            found,
-    input logic                                            slot_free,
-    input logic                                            in_table,
-    input logic                                            place_way,
-    input logic                                            refill_here,
+    input logic [             VRF_W-1:0]                                  cmd_vrf,
+    input logic [   $bits(family_e)-1:0]                                  cmd_family,
+    input logic [            ADDR_W-1:0]                                  cmd_addr,
+    input logic [           TUPLE_W-1:0]                                  cmd_tuple,
+    input logic                                                           cmd_enable,
+    input logic [  $bits(acl_key_t)-1:0]                                  cmd_mask,
+    input logic [     RANGE_INDEX_W-1:0]                                  cmd_range_index,
+    input logic [$bits(range_cfg_t)-1:0]                                  cmd_range,
+    input logic [  $bits(aupd_op_t)-1:0]                                  op,
+    input logic                                                           wide,
+    input logic [ $bits(acl_rule_t)-1:0]                                  rule,
+    input logic [         ACL_BANKS-1:0]                                  acl_target,
+    input logic [          ACL_WAYS-1:0][ ACL_INDEX_W-1:0]                acl_bucket,
+    input logic [         HOST_WAYS-1:0][HOST_INDEX_W-1:0]                host_bucket,
+    input logic                                                           stash_free_found,
+    input logic [     STASH_INDEX_W-1:0]                                  stash_index,
+    input logic                                                           stash_clear,
+    input logic [          ACL_WAYS-1:0][             1:0][ACL_ROW_W-1:0] acl_rows,
+    input logic [         HOST_WAYS-1:0][  HOST_ROW_W-1:0]                host_rows,
+    input logic [                   1:0][   ACL_ROW_W-1:0]                acl_write_rows,
+    input logic [        HOST_ROW_W-1:0]                                  host_write_row,
+    input logic                                                           found,
+    input logic                                                           slot_free,
+    input logic                                                           in_table,
+    input logic                                                           place_way,
+    input logic                                                           refill_here,
 
     // Step and checks to the row store
     output logic [$bits(aupd_state_e)-1:0] state,
@@ -72,14 +81,12 @@ module fhd_aupd_core_layout
     output logic                           write_last,
     output logic                           refill,
 
-    // Keys to hash and their buckets
-    input  logic [$bits(acl_key_t)-1:0]                   acl_hash_in,
-    input  logic [  HOST_HASH_IN_W-1:0]                   host_hash_in,
-    output logic                                          acl_hash_start,
-    output logic                                          acl_hash_valid,
-    output logic [        ACL_WAYS-1:0][ ACL_INDEX_W-1:0] acl_hash_bucket,
-    output logic                                          host_hash_valid,
-    output logic [       HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_hash_bucket,
+    // Buckets of the hashed keys
+    output logic                                   acl_hash_start,
+    output logic                                   acl_hash_valid,
+    output logic [ ACL_WAYS-1:0][ ACL_INDEX_W-1:0] acl_hash_bucket,
+    output logic                                   host_hash_valid,
+    output logic [HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_hash_bucket,
 
     // Path search
     output logic                                 search_start,
@@ -87,6 +94,8 @@ module fhd_aupd_core_layout
     input  logic [SEARCH_WAYS-1:0]               search_read_req,
     input  logic [SEARCH_WAYS-1:0][BUCKET_W-1:0] search_read_index,
     input  logic                                 job_valid,
+    input  logic                                 job_way,
+    input  logic                                 job_slot,
     input  logic                                 search_finished,
     input  logic                                 search_found,
     input  logic                                 path_way,
@@ -97,44 +106,70 @@ module fhd_aupd_core_layout
     input logic scan_valid
 );
 
-  family_e                      command_family;
-  aupd_op_t                     op_q;
-  acl_rule_t                    rule_q;
-  tuple_cfg_t  [ACL_TUPLES-1:0] tuples;
+  family_e                           command_family;
+  aupd_op_t                          op_q;
+  acl_rule_t                         rule_q;
+  tuple_cfg_t  [ACL_TUPLES-1:0]      tuples;
+  acl_row_t    [  ACL_WAYS-1:0][1:0] rows_acl;
+  host_row_t   [ HOST_WAYS-1:0]      rows_host;
+  acl_row_t    [           1:0]      rows_acl_write;
 
-  aupd_state_e                  state_value;
-  logic                         host_hash_start;
-  logic        [ ACL_BANKS-1:0] acl_read_pending;
-  logic        [ ACL_BANKS-1:0] acl_write_pending;
-  logic        [ HOST_WAYS-1:0] host_read_pending;
-  logic        [ HOST_WAYS-1:0] host_write_pending;
-  logic                         publishing;
-  logic                         tuple_we;
-  logic                         range_we;
-  logic                         searching;
+  aupd_state_e                       state_value;
+  logic                              host_hash_start;
+  logic        [ ACL_BANKS-1:0]      acl_read_pending;
+  logic        [ ACL_BANKS-1:0]      acl_write_pending;
+  logic        [ HOST_WAYS-1:0]      host_read_pending;
+  logic        [ HOST_WAYS-1:0]      host_write_pending;
+  logic                              publishing;
+  logic                              tuple_we;
+  logic                              range_we;
+  logic                              searching;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         stash_write_done;
+  logic                              stash_write_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         moving;
+  logic                              moving;
 
   // Take the packed ports apart
   assign command_family = family_e'(cmd_family);
   assign op_q = aupd_op_t'(op);
   assign rule_q = acl_rule_t'(rule);
   assign tuples = cfg_tuples;
+  assign rows_acl = acl_rows;
+  assign rows_host = host_rows;
+  assign rows_acl_write = acl_write_rows;
 
   assign state = state_value;
   assign searching = (state_value == S_SEARCH);
   assign moving = (state_value == S_MOVE_READ) || (state_value == S_MOVE_WAIT) ||
       (state_value == S_MOVE_BUILD) || (state_value == S_MOVE_WRITE);
 
-  // Hash the new entry's key, or during the search the key of the entry just read
+  // Select the key to hash, the new entry or the one the search just read. Only the key of a
+  // displaced entry is hashed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  acl_rule_t job_rule;
+  /* verilator lint_on UNUSEDSIGNAL */
+  acl_key_t acl_hash_in;
   logic acl_hash_in_valid;
+  logic [HOST_HASH_IN_W-1:0] host_hash_in;
   logic host_hash_in_valid;
 
-  assign acl_hash_in_valid  = acl_hash_start || (searching && !op_q.host && job_valid);
+  always_comb begin
+    if (wide) begin
+      job_rule = unpack_v6_rule(rows_acl[job_way][1][job_slot].payload,
+                                rows_acl[job_way][0][job_slot].payload);
+    end else begin
+      job_rule = unpack_v4_rule(rows_acl[job_way][0][job_slot].payload);
+    end
+  end
+
+  assign acl_hash_in = searching ? job_rule.key : rule_q.key;
+  assign acl_hash_in_valid = acl_hash_start || (searching && !op_q.host && job_valid);
+  assign host_hash_in = searching ?
+      {rows_host[job_way][job_slot].vrf, rows_host[job_way][job_slot].addr} :
+      {cmd_vrf, cmd_addr};
   assign host_hash_in_valid = host_hash_start || (searching && op_q.host && job_valid);
 
+  // Hash the masked key and the host key
   fhd_aupd_hash #(
       .IN_W(ACL_KEY_W),
       .INDEX_W(ACL_INDEX_W),
@@ -226,6 +261,7 @@ module fhd_aupd_core_layout
     assign acl_port_we[bank] = acl_write_pending[bank];
     assign acl_port_addr[bank] = searching ? ACL_INDEX_W'(search_read_index[bank%ACL_WAYS]) :
         (moving ? ACL_INDEX_W'(move_index[bank%ACL_WAYS]) : acl_bucket[bank%ACL_WAYS]);
+    assign acl_port_wdata[bank] = ACL_ROW_W'(rows_acl_write[wide?((bank/ACL_WAYS)%2) : 0]);
   end
 
   for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host_request
@@ -235,6 +271,7 @@ module fhd_aupd_core_layout
     assign host_port_we[way] = host_write_pending[way];
     assign host_port_addr[way] = searching ? search_read_index[way] :
         (moving ? move_index[way] : host_bucket[way]);
+    assign host_port_wdata[way] = host_write_row;
   end
 
   // Write the stash and the configuration

@@ -1,4 +1,4 @@
-// Row store, hash input and write data of the ACL update unit with flat ports
+// Row store of the ACL update unit with flat ports
 
 module fhd_aupd_rows_layout
   import fhd_pkg::*;
@@ -42,98 +42,59 @@ module fhd_aupd_rows_layout
     input logic               source_slot,
     input logic               write_last,
     input logic               refill,
-    input logic               job_way,
-    input logic               job_slot,
 
     // Captured command and outcome
+    output logic [             VRF_W-1:0] cmd_vrf,
     output logic [   $bits(family_e)-1:0] cmd_family,
+    output logic [            ADDR_W-1:0] cmd_addr,
     output logic [           TUPLE_W-1:0] cmd_tuple,
     output logic                          cmd_enable,
     output logic [  $bits(acl_key_t)-1:0] cmd_mask,
     output logic [     RANGE_INDEX_W-1:0] cmd_range_index,
     output logic [$bits(range_cfg_t)-1:0] cmd_range,
     output logic [  $bits(aupd_op_t)-1:0] op,
+    output logic                          wide,
     output logic [ $bits(acl_rule_t)-1:0] rule,
     output logic [         ACL_BANKS-1:0] acl_target,
     output logic [   $bits(status_e)-1:0] status,
     output logic [          DETAIL_W-1:0] detail,
 
     // Buckets, stash places and rows
-    output logic [     ACL_WAYS-1:0][ ACL_INDEX_W-1:0] acl_bucket,
-    output logic [    HOST_WAYS-1:0][HOST_INDEX_W-1:0] host_bucket,
-    output logic                                       stash_free_found,
-    output logic [STASH_INDEX_W-1:0]                   stash_index,
-    output logic [STASH_INDEX_W-1:0]                   refill_select,
-    output logic                                       stash_clear,
-    output logic [     ACL_WAYS-1:0][   ACL_SLOTS-1:0] acl_occupied,
-    output logic [    HOST_WAYS-1:0][  HOST_SLOTS-1:0] host_occupied,
+    output logic [     ACL_WAYS-1:0][ ACL_INDEX_W-1:0]                acl_bucket,
+    output logic [    HOST_WAYS-1:0][HOST_INDEX_W-1:0]                host_bucket,
+    output logic                                                      stash_free_found,
+    output logic [STASH_INDEX_W-1:0]                                  stash_index,
+    output logic [STASH_INDEX_W-1:0]                                  refill_select,
+    output logic                                                      stash_clear,
+    output logic [     ACL_WAYS-1:0][             1:0][ACL_ROW_W-1:0] acl_rows,
+    output logic [    HOST_WAYS-1:0][  HOST_ROW_W-1:0]                host_rows,
+    output logic [     ACL_WAYS-1:0][   ACL_SLOTS-1:0]                acl_occupied,
+    output logic [    HOST_WAYS-1:0][  HOST_SLOTS-1:0]                host_occupied,
+    output logic [              1:0][   ACL_ROW_W-1:0]                acl_write_rows,
+    output logic [   HOST_ROW_W-1:0]                                  host_write_row,
 
     // Placement decisions
     output logic found,
     output logic slot_free,
     output logic in_table,
     output logic place_way,
-    output logic refill_here,
-
-    // Keys to hash and rows to write
-    output logic [$bits(acl_key_t)-1:0]                 acl_hash_in,
-    output logic [  HOST_HASH_IN_W-1:0]                 host_hash_in,
-    output logic [       ACL_BANKS-1:0][ ACL_ROW_W-1:0] acl_port_wdata,
-    output logic [       HOST_WAYS-1:0][HOST_ROW_W-1:0] host_port_wdata
+    output logic refill_here
 );
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  cmd_t                           cmd;
-  acl_rule_t                      job_rule;
-  /* verilator lint_on UNUSEDSIGNAL */
-  acl_rule_t                      rule_value;
-  aupd_op_t                       op_value;
-  logic                           wide;
-  logic                           searching;
-  acl_row_t  [ ACL_WAYS-1:0][1:0] acl_rows;
-  host_row_t [HOST_WAYS-1:0]      host_rows;
-  acl_row_t  [          1:0]      acl_write_rows;
-  host_row_t                      host_write_row;
 
   // Bring out only the command fields that the other parts read. The rest have no reader outside
   // the row store, so synthesis of the whole unit drops them as outputs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_t cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmd_vrf = cmd.vrf;
   assign cmd_family = cmd.family;
+  assign cmd_addr = cmd.addr;
   assign cmd_tuple = cmd.tuple;
   assign cmd_enable = cmd.enable;
   assign cmd_mask = cmd.mask;
   assign cmd_range_index = cmd.range_index;
   assign cmd_range = cmd.range;
-
-  assign op = op_value;
-  assign rule = rule_value;
-  assign searching = (aupd_state_e'(state) == S_SEARCH);
-
-  // Select the key to hash, the new entry or the one the search just read. This selection and the
-  // write data below are logic of the unit that reads only the rows held here, so it sits in this
-  // part rather than in the sequencer's, where the rows would cross the boundary on thousands of
-  // pins.
-  always_comb begin
-    if (wide) begin
-      job_rule = unpack_v6_rule(acl_rows[job_way][1][job_slot].payload,
-                                acl_rows[job_way][0][job_slot].payload);
-    end else begin
-      job_rule = unpack_v4_rule(acl_rows[job_way][0][job_slot].payload);
-    end
-  end
-
-  assign acl_hash_in = searching ? job_rule.key : rule_value.key;
-  assign host_hash_in = searching ?
-      {host_rows[job_way][job_slot].vrf, host_rows[job_way][job_slot].addr} :
-      {cmd.vrf, cmd.addr};
-
-  // Drive the write data
-  for (genvar bank = 0; bank < ACL_BANKS; bank++) begin : g_acl_wdata
-    assign acl_port_wdata[bank] = ACL_ROW_W'(acl_write_rows[wide?((bank/ACL_WAYS)%2) : 0]);
-  end
-
-  for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host_wdata
-    assign host_port_wdata[way] = HOST_ROW_W'(host_write_row);
-  end
 
   fhd_aupd_rows u_rows (
       .clk(clk),
@@ -167,9 +128,9 @@ module fhd_aupd_rows_layout
       .write_last(write_last),
       .refill(refill),
       .cmd(cmd),
-      .op(op_value),
+      .op(op),
       .wide(wide),
-      .rule(rule_value),
+      .rule(rule),
       .acl_target(acl_target),
       .status(status),
       .detail(detail),
