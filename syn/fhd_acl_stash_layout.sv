@@ -61,7 +61,7 @@ module fhd_acl_stash_layout
 
   // Bring out only the entry fields that the update engine reads. The rest of each entry has no
   // reader outside the stash, so synthesis of the whole block drops those outputs, and as ports
-  // here they would add about 5,700 pins that the block does not have.
+  // here they would add about 5,300 pins that the block does not have.
   for (genvar entry = 0; entry < STASH_ENTRIES; entry++) begin : g_entry
     assign entry_valid[entry]  = stash.entries[entry].valid;
     assign entry_tuple[entry]  = stash.entries[entry].tuple;
