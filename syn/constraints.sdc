@@ -46,24 +46,73 @@ if {[dict size $flop_clock] == 0} {
   error "constraints.sdc: the design has no flip-flop to serve as a reference pin"
 }
 
-# Fallback reference: the first flip-flop by name, for a port that meets no register
-set fallback_pin [lindex [lsort [dict values $flop_clock]] 0]
+# Registers whose outputs reach a port, a memory tile or another such register. The flow removes
+# dead logic after this file is read, and a reference pin on a removed register crashed the
+# timer at the first timing update (signal 11 in seedInputDelayArrival). The row store of the ACL
+# update unit keeps 16 command bits that only hold their own value, so its enable loops make them
+# look loaded. A register is marked dead while its own fanout is traced, which ends the search
+# around loops and can pass over a live register in a loop, never choose a dead one.
+set register_live [dict create]
+proc register_live {cell} {
+  global register_live
+  set name [get_full_name $cell]
+  if {[dict exists $register_live $name]} {
+    return [dict get $register_live $name]
+  }
+  dict set register_live $name 0
+  set live 0
+  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+    foreach end [get_fanout -from $pin -endpoints_only -flat] {
+      if {[get_property $end is_port]} {
+        set live 1
+        break
+      }
+      set owner [get_cells -of_objects $end]
+      if {[get_full_name $owner] eq $name} {
+        continue
+      }
+      if {![string match DFF* [get_property $owner ref_name]] || [register_live $owner]} {
+        set live 1
+        break
+      }
+    }
+    if {$live} {
+      break
+    }
+  }
+  dict set register_live $name $live
+  return $live
+}
+
+# Fallback reference: the first live flip-flop by name, for a port that meets no register
+set fallback_pin {}
+foreach pin [lsort [dict values $flop_clock]] {
+  if {[register_live [get_cells -of_objects [get_pins $pin]]]} {
+    set fallback_pin $pin
+    break
+  }
+}
+if {$fallback_pin eq {}} {
+  error "constraints.sdc: the design has no live flip-flop to serve as a reference pin"
+}
 
 # Pick the reference pin of one port from the registers at the far end of its paths. A
 # flip-flop is preferred, because the register of the neighbouring unit is a flip-flop too.
 proc reference_pin {cells flop_clock macro_clock} {
-  set flops {}
+  set flops [dict create]
   set macros {}
   foreach cell $cells {
     set name [get_full_name $cell]
     if {[dict exists $flop_clock $name]} {
-      lappend flops [dict get $flop_clock $name]
+      dict set flops [dict get $flop_clock $name] $cell
     } elseif {[dict exists $macro_clock $name]} {
       lappend macros [dict get $macro_clock $name]
     }
   }
-  if {[llength $flops] > 0} {
-    return [lindex [lsort $flops] 0]
+  foreach pin [lsort [dict keys $flops]] {
+    if {[register_live [dict get $flops $pin]]} {
+      return $pin
+    }
   }
   if {[llength $macros] > 0} {
     return [lindex [lsort $macros] 0]
