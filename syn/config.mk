@@ -123,10 +123,11 @@ export CORE_AREA = 2.16 2.16 178.20 192.24
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 export PLACE_PINS_ARGS = -exclude left:*
 else ifneq ($(filter aupd_rows aupd_core,$(FHD_UNIT)),)
-# The row store of the ACL update unit and the rest of that unit meet on whole table rows, so each
-# part has about 8,100 ports. A die sized by utilization (about 150 um for the row store, 100 um
-# for the rest) would fill over 75 percent of the pin slots on M4 to M7. At 190 um about 60 percent
-# are used, against 41 percent in the control unit, and the cells fill 22 and 7 percent of the core.
+# The row store of the ACL update unit and the rest of that unit meet on whole table rows, so the
+# parts have 8,195 and 8,089 ports. Dies sized by utilization (about 120 and 67 um) have pin slots
+# on M4 to M7 for 95 percent of the row store's ports and too few for the rest. At 190 um the
+# ports take 60 and 59 percent of the 13,732 slots (41 percent in the control unit, which routed
+# clean), and the cells fill 15 and 4 percent of the core.
 export DIE_AREA = 0 0 190.08 190.08
 export CORE_AREA = 2.16 2.16 187.92 187.92
 else
