@@ -48,10 +48,12 @@ if {[dict size $flop_clock] == 0} {
 
 # Registers whose outputs reach a port, a memory tile or another such register. The flow removes
 # dead logic after this file is read, and a reference pin on a removed register crashed the
-# timer at the first timing update (signal 11 in seedInputDelayArrival). The row store of the ACL
-# update unit keeps 16 command bits that only hold their own value, so its enable loops make them
-# look loaded. A register is marked dead while its own fanout is traced, which ends the search
-# around loops and can pass over a live register in a loop, never choose a dead one.
+# timer at the first timing update (signal 11 in seedInputDelayArrival). Two kinds of dead
+# register look loaded here: command bits of the ACL update unit's row store that only hold their
+# own value through an enable loop, and trie address pipelines whose last gate drives nothing (its
+# unloaded output counts as a path end). A register is marked dead while its own fanout is traced,
+# which ends the search around loops and can pass over a live register in a loop, never choose a
+# dead one.
 set register_live [dict create]
 proc register_live {cell} {
   global register_live
@@ -66,6 +68,9 @@ proc register_live {cell} {
       if {[get_property $end is_port]} {
         set live 1
         break
+      }
+      if {[get_property $end direction] ne "input"} {
+        continue
       }
       set owner [get_cells -of_objects $end]
       if {[get_full_name $owner] eq $name} {
