@@ -52,7 +52,7 @@ if {[dict size $flop_clock] == 0} {
 # register look loaded here: command bits of the ACL update unit's row store that only hold their
 # own value through an enable loop, and trie address pipelines whose last gate drives nothing (its
 # unloaded output counts as a path end). A register is marked dead while its own fanout is traced,
-# which ends the search around loops and can pass over a live register in a loop, never choose a
+# which ends the search around loops. It can pass over a live register in a loop but never picks a
 # dead one.
 set register_live [dict create]
 proc register_live {cell} {
