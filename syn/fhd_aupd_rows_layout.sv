@@ -44,13 +44,20 @@ module fhd_aupd_rows_layout
     input logic               refill,
 
     // Captured command and outcome
-    output logic [     $bits(cmd_t)-1:0] cmd,
-    output logic [ $bits(aupd_op_t)-1:0] op,
-    output logic                         wide,
-    output logic [$bits(acl_rule_t)-1:0] rule,
-    output logic [        ACL_BANKS-1:0] acl_target,
-    output logic [  $bits(status_e)-1:0] status,
-    output logic [         DETAIL_W-1:0] detail,
+    output logic [             VRF_W-1:0] cmd_vrf,
+    output logic [   $bits(family_e)-1:0] cmd_family,
+    output logic [            ADDR_W-1:0] cmd_addr,
+    output logic [           TUPLE_W-1:0] cmd_tuple,
+    output logic                          cmd_enable,
+    output logic [  $bits(acl_key_t)-1:0] cmd_mask,
+    output logic [     RANGE_INDEX_W-1:0] cmd_range_index,
+    output logic [$bits(range_cfg_t)-1:0] cmd_range,
+    output logic [  $bits(aupd_op_t)-1:0] op,
+    output logic                          wide,
+    output logic [ $bits(acl_rule_t)-1:0] rule,
+    output logic [         ACL_BANKS-1:0] acl_target,
+    output logic [   $bits(status_e)-1:0] status,
+    output logic [          DETAIL_W-1:0] detail,
 
     // Buckets, stash places and rows
     output logic [     ACL_WAYS-1:0][ ACL_INDEX_W-1:0]                acl_bucket,
@@ -73,6 +80,21 @@ module fhd_aupd_rows_layout
     output logic place_way,
     output logic refill_here
 );
+
+  // Bring out only the command fields that the other parts read. The rest have no reader outside
+  // the row store, so synthesis of the whole unit drops them as outputs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_t cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmd_vrf = cmd.vrf;
+  assign cmd_family = cmd.family;
+  assign cmd_addr = cmd.addr;
+  assign cmd_tuple = cmd.tuple;
+  assign cmd_enable = cmd.enable;
+  assign cmd_mask = cmd.mask;
+  assign cmd_range_index = cmd.range_index;
+  assign cmd_range = cmd.range;
 
   fhd_aupd_rows u_rows (
       .clk(clk),
