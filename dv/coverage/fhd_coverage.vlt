@@ -24,7 +24,7 @@ coverage_off -file "*rtl/fhd_trie_count.sv" -lines 17-36  // starts: function au
 // Default arms of state machine cases, which only send the machine back to idle from an
 // encoding that has no arm of its own
 coverage_off -file "*rtl/fhd_alloc_list.sv" -lines 422  // starts: default: state <= S_IDLE;
-coverage_off -file "*rtl/fhd_alloc_node.sv" -lines 688  // starts: default: state <= NODE_IDLE;
+coverage_off -file "*rtl/fhd_alloc_node.sv" -lines 693  // starts: default: state <= NODE_IDLE;
 coverage_off -file "*rtl/fhd_aupd_seq.sv" -lines 334-336  // starts: default: begin
 coverage_off -file "*rtl/fhd_ctl_disp.sv" -lines 77  // starts: default: state <= DISP_IDLE;
 coverage_off -file "*rtl/fhd_ctl_regs.sv" -lines 137  // starts: default: state <= AXIL_IDLE;
