@@ -46,12 +46,12 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - The length mix and clustering rule are fixed before sizing, with consecutive assignment inside clusters, and level sizes follow measured pool use. Level 1 was enlarged.
      - The capacity test (``make capacity``), outside CI. See the README for the figures measured.
-     - Met: 94.14 bits per route at the declared sizes, resized for merging (82.88 needed by the canonical trie). The block loaded the full rated table in prefix order with no refusal at the earlier sizes before merging (``make capacity``), and the replay loads it with no refusal at the declared sizes.
+     - Met: 94.14 bits per route at the declared sizes, resized for merging (82.88 needed by the canonical trie). At the declared sizes the block loads the full rated table in prefix order with no refusal (``make capacity``, seed 1).
    * - A random-order bulk load leaves many blocks stranded on the small size-class lists, about 70,000 result words.
      - Medium
      - Free blocks of the node pools merge on release. The result pool does not strand enough to refuse (see the result-pool finding below).
      - The capacity replay (``make capacity CAPACITY_ARGS=+replay``) and ``make capacity`` at full scale, outside CI
-     - Replay: no refusal at the declared sizes in the random-order load and its churn. The block has not run the full-scale loads with merging (listed in the README's known issues)
+     - Met: at the declared sizes the block refuses nothing in the random-order load of 294,912 routes and in the 32,768 churn pairs after it (``make capacity``, seed 1), and the replay refuses nothing on seeds 1 to 3
    * - At 85 percent ACL occupancy the eight IPv4 tuples hold 8,704 rules, more than a 13-bit rule ID can name.
      - Medium
      - 14-bit rule ID and 183-bit slots.
@@ -76,7 +76,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Level-7 nodes carry a /48 bitmap, so a /48 no longer takes a level-8 node. Chains of nodes with no prefix and one child are stored as skip rows, and the memories are sized from the peak pool use of a full prefix-order load of the canonical trie.
      - The capacity test (``make capacity``), outside CI, and ``capacity_small`` in CI. See the README for the figures and their status.
-     - Met: 94.14 bits per route at the declared sizes, resized for merging. At the earlier sizes, before merging, all 327,680 routes of the rated table loaded in the block in prefix order with no refusal, the words in use equal to the canonical trie in every pool (``make capacity``). The replay loads them with no refusal at the declared sizes.
+     - Met: 94.14 bits per route at the declared sizes, resized for merging. All 327,680 routes of the rated table load in the block in prefix order with no refusal, the words in use equal to the canonical trie in every pool (``make capacity``).
    * - Near 85 percent ACL occupancy a random walk of 32 moves fails in a few percent of inserts, so several rules spill to the stash before the target, and a host-table fill to its rating can meet TABLE_FULL.
      - Medium
      - The search is breadth-first from both buckets over at most 128 buckets, with paths of at most 32 moves, and a free flag per ACL bucket lets it recognize a free bucket without reading it. Without the flags one IPv6 fill spilled at 84.5 percent.
@@ -91,7 +91,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - Medium
      - The rated capacity is stated for the documented mix loaded in prefix order. Random-order and churn loads at 90 percent are measured, and a refusal is listed. No merging is added.
      - ``make capacity`` (random-order and churn phases print the figure, stranded words and refusals), outside CI
-     - Fixed by merging free blocks (the findings below), with the pools resized from the replay. Replay at the declared sizes: no refusal in the prefix-order load, the random-order load or its churn, on table seeds 1 to 3. Before merging the block refused 11,758 of 294,912 inserts in random order and 17,306 of 32,768 in churn. The block has not rerun these loads at full scale
+     - Fixed by merging free blocks (the findings below), with the pools resized from the replay. Replay at the declared sizes: no refusal in the prefix-order load, the random-order load or its churn, on table seeds 1 to 3. Before merging the block refused 11,758 of 294,912 inserts in random order and 17,306 of 32,768 in churn. With merging, at full scale, it refuses none in either (``make capacity``, seed 1)
    * - The result pool's only free block is of class 127. An insert takes a one-entry result block, splitting the 127, and then fails at level 8. It completes NO_SPACE with the tables unchanged, but the 127-word run is gone and a later 126-to-127 insert is refused.
      - Low
      - An insert asks the allocator whether every pool can supply its block before it takes or splits anything.
@@ -141,7 +141,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Only the node pools of levels 1 to 10, whose rows have room, tag their free blocks and merge. The result pool keeps its singly linked class lists and does not merge, unless the replay of the capacity load extended to churn shows it refusing.
      - The capacity replay extended to churn with refusals by pool, and ``make capacity`` at full scale, both outside CI
-     - Replay run: at the declared sizes the result pool refuses nothing in the load or the churn, so it does not merge. With unbounded pools, merging would lower the churn peak by about 171 Kbit, less than the 345 Kbit that a marker bit per result row costs. ``make capacity`` at full scale not run with this allocator.
+     - Replay run: at the declared sizes the result pool refuses nothing in the load or the churn, so it does not merge. With unbounded pools, merging would lower the churn peak by about 171 Kbit, less than the 345 Kbit that a marker bit per result row costs. The block's full-scale churn refuses nothing in the result pool either (``make capacity``).
    * - A release of block A reads the free block B above it. Before its writes, an insert in the same pool pops B, copies its array into B and publishes. The release then writes a merged tag over B's last word and lists the merged block, so a live row is overwritten and the words are handed out twice. The same happens at the bump pointer.
      - High
      - Each pool runs one operation at a time (a release, a take or a check) with all its reads and writes. A pool that grants an insert's check is held, and starts no release until the insert's take there or its refusal. Pools run in parallel.
@@ -155,8 +155,8 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
    * - A bulk load frees one result array per insert, and each release can take over 60 cycles of a busy bank, so releases fall behind, the deferred-free queue fills, and an insert waiting for a release waits behind up to 32 of them, about 2,600 to 3,800 cycles for a 127-entry array.
      - Medium
      - A command starts only when no pool has more than two releases due and not done, and its publishing write still waits for room in every pool's deferred-free queue. Each pool has a queue of its own, so releases of different pools do not wait for each other.
-     - ``route_latency`` and ``route_wide_array`` (update time at full lookup load), ``make capacity`` (update time in the load and in churn, the 127-entry arrays at levels 7 and 10 with releases pending), outside CI
-     - ``route_latency``: 1,000 updates at full lookup load, mean 123 and max 668 cycles. ``route_wide_array``: max 1,585 cycles. ``make capacity`` not run with this allocator.
+     - ``route_latency`` and ``route_wide_pending`` (update time at full lookup load, the 127-entry arrays at levels 7 and 10 with releases falling due), and ``make capacity`` (update time in the load and in churn), outside CI
+     - ``route_latency``: 1,000 updates at full lookup load, mean 123 and max 668 cycles. ``route_wide_pending``: 127-entry arrays at levels 7 and 10 updated while releases fall due, max 1,605 cycles. ``make capacity``: mean 203.0 and max 859 execution cycles in the random-order load, update time mean 242.0 and max 842 cycles in churn at full lookup load.
    * - A drawn reserve block of class 18 ends at the pool's last row. Its release reads the word past the pool, which the memory maps to another row or which holds power-up contents in the rows that tiling adds, and merges it as a free block: a later take is granted words outside the pool and the same words twice.
      - High
      - A block that ends at the pool's last row makes no read above it. Every allocator access is asserted to stay inside its pool.
