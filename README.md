@@ -166,4 +166,5 @@ Each line is a failing check, a missed target, or a part not yet built.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows.
 - In CI the suite runs once, on the coverage builds, so a fault that showed only in a plain build would reach CI through the mutant lane's unchanged runs (random 6, registers 1, host_vs_prefix 1) alone. The route update bench is about 190 MB of C++ with coverage, most of it the bench's backdoor reads inlined at every call.
+- Inside fhd_rupd the walk's results (prefix level, node address, child and result bases, skip stop, survivor and about 15 more) go to the sequencer and the skip unit as flat port lists, and the layout wrappers of the engine's parts repeat them, so the same lists stand in several files. One interface for the walk's results would remove the repetition.
 - `fhd_aupd.sv` has a local `stash_wr_ack` that nothing reads, and at reduced size the trie keeps 867 address pipeline registers that nothing reads until the layout flow removes them.
