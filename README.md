@@ -104,7 +104,7 @@ Each unit is laid out at the reduced size through its flat-port wrapper, at 360 
 | fhd_key | 16,302 (1) | 70 x 184 | 0 of 18,538 | 0 | +882.2 / +1,007.0 | +34.3 / +23.0 | 4,799 s, 8.0 GB | `make pnr FHD_UNIT=key` |
 | acl_lookup | 17,869 (8) | 180 x 194 | | | | failed in clock tree synthesis: hold repair stopped at its limit after 5,583 buffers, worst hold -223.1 ps (total -13,527 ps) at the rule ID alignment registers | 24 min, 0.9 GB | `make pnr FHD_UNIT=acl_lookup` |
 
-The other parts (trie_head, trie_tail, acl_stash, the four fhd_aupd parts, the five fhd_rupd parts and fhd_alloc) have wrappers but no finished layout (see the known issues). trie_head was in detailed routing, with 4,624 violations after the router's first pass and 12 GB in use, when this table was written.
+The other parts (trie_head, trie_tail, acl_stash, the four fhd_aupd parts, the five fhd_rupd parts and fhd_alloc) have wrappers but no finished layout (see the known issues). trie_head was in detailed routing when this table was written: 4,624 violations after the router's first pass and 5,101 at 40 percent of its second, with 12.8 GB in use.
 
 ### Formal jobs
 
