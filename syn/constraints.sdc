@@ -8,27 +8,75 @@ if {[llength $clock_port] == 0} {
 }
 create_clock -name clk -period $clk_period $clock_port
 
+# Clock margins
+#
+# Each unit is laid out with a clock tree of its own, and the top level must balance their
+# insertion delays (the clock arrival figures of make pnr) to within unit_skew at both corners.
+# A port path runs from a register on one tree to a register on another, so the skew is charged
+# to every port delay below, on both the setup and the hold side. Jitter is held back on every
+# path for setup.
+set unit_skew 30
+set jitter 20
+set_clock_uncertainty -setup $jitter [get_clocks clk]
+
 # Port budgets
 #
-# Every port meets a register of a neighbouring unit on the same balanced clock tree, with only a
-# short wire between. Each delay below is counted from the clock edge at the clock pin of our own
-# register that captures the input or launches the output (its reference pin), not from the ideal
-# clock. On a balanced tree the neighbour's register sees the same insertion delay as that
-# register, so the port paths carry no skew that the chip would not have. Before clock tree
+# A signal that crosses a unit boundary changes at a boundary time within the cycle, which both
+# units use. The driving unit must have its output valid by then, and the receiving unit takes
+# its input no earlier, so any path from a register in one unit through both units' logic to a
+# register in the other is timed against one period, less the wire between the units, the skew
+# and the jitter. This holds whether or not either side registers the port. The default boundary
+# is mid-cycle. A signal that passes through a unit from an input to an output without a register
+# needs an earlier boundary at that input and a later one at that output, so that the three
+# pieces add up to one period. Those ports, and only those, are listed in boundary_times by
+# design and port name patterns, as a fraction of the cycle, and a through path left at the
+# default gets no time at all and fails timing. A signal keeps its name in the wrappers at both
+# of its ends, so an entry for every design gives both ends the same boundary.
+#
+# Every delay is counted from the clock edge at the clock pin of our own register that captures
+# the input or launches the output (its reference pin), not from the ideal clock, so the unit's
+# own insertion delay cancels and only the skew between the two trees remains. Before clock tree
 # synthesis the reference edge is the ideal clock.
+#
+# Through paths: rst_n gates the control unit's ready and valid outputs and the result valid,
+# and a bank's update request and the sweep flag reach its acknowledge without a register.
+set boundary_default 0.50
+set boundary_times {
+  * rst_n           0.30
+  * slot_sweep      0.25
+  * *_port_req*     0.35
+  * *_port_ack*     0.65
+}
 
-# Neighbour's clock-to-output and wire: at most 30 percent of the cycle (833 ps) before our
-# inputs and after our outputs, leaving the unit 70 percent for its own first or last stage
-set io_max [expr {0.30 * $clk_period}]
+# Wire between two units: 60 ps on each side of the boundary
+set wire_half 60
 
 # Earliest change at an input: the neighbour's register switches no sooner than 20 ps after its
-# clock edge, below the fastest ASAP7 flip-flop clock-to-output at the fast corner (about 29 ps)
-set in_min 20
+# own clock edge, below the fastest ASAP7 flip-flop clock-to-output at the fast corner (about
+# 29 ps), and that edge can come unit_skew before ours
+set in_min [expr {20 - $unit_skew}]
 
-# Earliest change allowed at an output: 20 ps after the neighbour's clock edge, which covers
-# the ASAP7 flip-flop hold time at the slow corner (about 20 ps). A negative minimum output
-# delay means our output must stay stable that long after the edge.
-set out_min -20
+# Earliest change allowed at an output: 20 ps after the neighbour's clock edge, which covers the
+# ASAP7 flip-flop hold time at the slow corner (about 20 ps), and that edge can come unit_skew
+# after ours. A negative minimum output delay means our output must stay stable that long.
+set out_min [expr {-20 - $unit_skew}]
+
+# Boundary time of one port of this design
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design_name $::env(DESIGN_NAME)
+} else {
+  set design_name [current_design]
+}
+proc boundary_time {port} {
+  global boundary_times boundary_default design_name clk_period
+  set name [get_name $port]
+  foreach {design pattern fraction} $boundary_times {
+    if {[string match $design $design_name] && [string match $pattern $name]} {
+      return [expr {$fraction * $clk_period}]
+    }
+  }
+  return [expr {$boundary_default * $clk_period}]
+}
 
 # Clock pins of the registers, flip-flops before memory macros
 set flop_clock {}
@@ -144,7 +192,8 @@ foreach port $inputs {
     incr fallback_ports
   }
   set reference [get_pins $pin]
-  set_input_delay -max $io_max -clock clk -reference_pin $reference $port
+  set input_max [expr {[boundary_time $port] + $wire_half + $unit_skew}]
+  set_input_delay -max $input_max -clock clk -reference_pin $reference $port
   set_input_delay -min $in_min -clock clk -reference_pin $reference $port
 }
 
@@ -157,7 +206,8 @@ foreach port $outputs {
     incr fallback_ports
   }
   set reference [get_pins $pin]
-  set_output_delay -max $io_max -clock clk -reference_pin $reference $port
+  set output_max [expr {$clk_period - [boundary_time $port] + $wire_half + $unit_skew}]
+  set_output_delay -max $output_max -clock clk -reference_pin $reference $port
   set_output_delay -min $out_min -clock clk -reference_pin $reference $port
 }
 puts "constraints.sdc: [expr {[llength $inputs] + [llength $outputs]}] ports timed from their own\
