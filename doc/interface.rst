@@ -653,7 +653,7 @@ Path search
 
 When both candidate buckets are full, the block searches for a path of moves. The search keeps one list of buckets per way. The way 0 list starts with h0 and the way 1 list with h1, both at depth 0. A bucket is read only if it is on a list, and it is read at most once.
 
-The search runs in rounds, one per update cycle of the table (every six clock cycles). Round 0 is the read of the two candidate buckets. In every later round r, each way reads the first unread bucket on its list if that bucket was listed in round r - 2 or earlier. Otherwise the way reads nothing in that round. Round 1 therefore never reads.
+The search runs in rounds, one per update cycle of the table (every six clock cycles). Round 0 is the read of the two candidate buckets. In every later round r, each way reads the first unread bucket on its list if that bucket was listed in round r - 2 or earlier, and otherwise reads nothing in that round. The children that round 0 takes from slot 1 count as listed in round 1. Round 1 therefore never reads.
 
 Every entry of a bucket read in round r is a child. The child's bucket is its other candidate bucket, in the other way, computed from its key, and the child's depth is one more than the depth of the bucket it was read from. The children of round r are taken in this order: way 0 slot 0, way 1 slot 0, way 0 slot 1, way 1 slot 1. Each child is handled as follows, and the first rule that applies decides:
 
