@@ -828,4 +828,4 @@ The row index is (h x 5) >> 10 for the ACL memories (0 to 319) and (h x 5) >> 5 
 Update timing
 -------------
 
-Lookups own five cycles of every six at every memory. The update engines get the sixth, so each table memory takes one update access every six cycles. A route insert walks the trie and copies one result or child array, and each copied word costs two update accesses. At full lookup load, route updates must take 400 cycles on average and never more than 2,000, measured from the last beat of the command to its completion.
+Lookups own five cycles of every six at every memory. The update engines get the sixth, so each table memory takes one update access every six cycles. A route insert walks the trie and copies one result or child array, and each copied word costs two update accesses. At full lookup load, route updates must take 400 cycles on average and never more than 2,000, measured from the later of the command's last beat and the previous command's completion.
