@@ -134,7 +134,7 @@ Lookups
 Key port
 ~~~~~~~~
 
-``key_ready`` is low in one cycle of every six, so you can offer at most five keys in six cycles (300 Mpps at 360 MHz). The low cycle repeats with a fixed period of six from the end of the reset sweep, whether or not keys are offered. ``key_ready`` is also low while ``rst_n`` is low and during the reset sweep. It never depends on ``key_valid``.
+``key_ready`` is low in one cycle of every six, so you can offer at most five keys in six cycles (300 Mpps at 360 MHz). The low cycles keep a fixed phase whether or not keys are offered, and the Reset section gives their cycle numbers. ``key_ready`` is also low while ``rst_n`` is low and during the reset sweep. It never depends on ``key_valid``.
 
 The result of a key accepted in cycle *c* is on the result port in cycle *c* + 44, with ``res_valid`` high for that one cycle. Results leave in acceptance order and are never held back, so your consumer must take every result in the cycle it appears.
 
@@ -506,7 +506,7 @@ Reset
 
 While ``rst_n`` is low, ``key_ready``, ``s_cmd_tready``, ``m_cpl_tvalid``, ``res_valid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low and no port accepts a transfer. A reset drops every lookup in flight and the command in flight without a result or completion, empties the command and completion buffers, clears every register and counter, removes every route, host route, rule, tuple mask and range checker (checkers return to field 0, low 0, high 0), and frees all node and result memory.
 
-When ``rst_n`` rises, a sweep writes every row of the VRF root table, the host table and the ACL memories to invalid, one row per cycle, 10,240 cycles in all. The memories start with unknown contents, and only the sweep makes them valid. During the sweep ``key_ready`` and ``s_cmd_tready`` stay low. AXI4-Lite is served from the first cycle after reset, and SWEEP_ROW shows the progress. Lookups and commands are accepted from the cycle after the sweep ends.
+When ``rst_n`` rises, a sweep writes every row of the VRF root table, the host table and the ACL memories to invalid, one row per cycle. The memories start with unknown contents, and only the sweep makes them valid. During the sweep ``key_ready`` and ``s_cmd_tready`` stay low. AXI4-Lite is served from the first cycle after reset, and SWEEP_ROW shows the progress. Counting the first cycle with ``rst_n`` high as cycle 1, the sweep takes cycles 1 to 10,240, keys and commands are accepted from cycle 10,241, and ``key_ready`` is low in every cycle whose number is a multiple of six.
 
 Registers
 ---------
