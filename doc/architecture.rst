@@ -399,4 +399,8 @@ Reset is synchronous. After reset ``fhd_ctl`` sweeps every row of the root table
 Reduced-size build
 ------------------
 
-The define ``FHD_REDUCED`` selects small tables for layout: 512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers. Every unit keeps its logic, and the command formats are unchanged. It is a build for ``make pnr`` and the gate-level checks only.
+The define ``FHD_REDUCED`` selects small tables: 512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers. Every unit keeps its logic, and the command formats are unchanged.
+
+The reset sweep takes 2,048 cycles, and SWEEP_ROW ends at 2,048. A 16-bit hash h selects ACL row (h x 5) >> 11 and host row (h x 5) >> 10. Every node pool, level 0 included, is 512 words and the result pool is 2,048 words, with the same reserves as at full size (352 words in each of pools 1 to 10 and 663 in pool 11). Tuples 2 to 7 and range checkers 8 to 63 do not exist, and no command may name them.
+
+The build is used for ``make pnr``, the gate-level checks, the formal proofs and the second top-level testbench (``make tb-reduced``).

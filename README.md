@@ -57,7 +57,7 @@ make capacity     # route capacity runs at CAPACITY_SCALE percent of the rated t
 make planted      # deliberate test bugs for the result-order checks (outside CI)
 ```
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys with abc, yices and bitwuzla, Icarus Verilog for `make gate`, and OpenROAD-flow-scripts in `$FLOW_HOME` for `make synth` and `make pnr`. The define `FHD_REDUCED` selects the reduced-size build (512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers), which keeps the logic of every unit. It is used for layout, the gate-level checks and a second top-level testbench (`make tb-reduced`), on which the allocator's merge tests run against small pools. The define `FHD_FORMAL`, passed only by the ACL findability proofs together with `FHD_REDUCED`, shrinks the ACL update engine's tables further (two tuples of 10 rows, a 2-entry stash, a cuckoo search of at most 16 reads and 4 moves) and leaves its logic unchanged. The define `FHD_FORMAL_MOVE`, passed together with `FHD_FORMAL` only by the move proofs, cuts the ACL to one tuple of two rows per way and the cuckoo search to 4 reads and 2 moves, the smallest size at which an insert must move a rule, and also leaves the logic unchanged. The define `FHD_FORMAL_ALLOC`, passed only by the allocator proofs, cuts the node pools to four size classes, and `FHD_FLOP_REGFILES` keeps the allocator's register files in flip-flops for the proofs. Without it, synthesis maps each register file of more than 64 bits to one ASAP7 `fakeregfile_32x46` macro.
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys with abc, yices and bitwuzla, Icarus Verilog for `make gate`, and OpenROAD-flow-scripts in `$FLOW_HOME` for `make synth` and `make pnr`. The define `FHD_REDUCED` selects the reduced-size build (512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers), which keeps the logic of every unit. No command may name its missing tuples 2 to 7 or range checkers 8 to 63, and the design guide gives its sweep, bucket rows and pool sizes. It is used for layout, the gate-level checks and a second top-level testbench (`make tb-reduced`), on which the allocator's merge tests run against small pools. The define `FHD_FORMAL`, passed only by the ACL findability proofs together with `FHD_REDUCED`, shrinks the ACL update engine's tables further (two tuples of 10 rows, a 2-entry stash, a cuckoo search of at most 16 reads and 4 moves) and leaves its logic unchanged. The define `FHD_FORMAL_MOVE`, passed together with `FHD_FORMAL` only by the move proofs, cuts the ACL to one tuple of two rows per way and the cuckoo search to 4 reads and 2 moves, the smallest size at which an insert must move a rule, and also leaves the logic unchanged. The define `FHD_FORMAL_ALLOC`, passed only by the allocator proofs, cuts the node pools to four size classes, and `FHD_FLOP_REGFILES` keeps the allocator's register files in flip-flops for the proofs. Without it, synthesis maps each register file of more than 64 bits to one ASAP7 `fakeregfile_32x46` macro.
 
 ## Measured results
 
