@@ -425,7 +425,7 @@ Completions
    * - [31:20]
      - Zero
    * - [47:32]
-     - Execution cycles, from dispatch to the end of the command, saturating at 65,535 (0 for commands refused before dispatch and for NOP)
+     - Execution cycles, from dispatch to the end of the command, saturating at 65,535 (0 for NOP and for commands that complete BAD_OPCODE or BAD_LENGTH)
    * - [48]
      - The ACL rule was placed in the stash
    * - [54:49]
@@ -470,7 +470,7 @@ Completions
      - BAD_ROW
      - A route command met a node row that no command writes, so the trie memory has been corrupted
 
-BAD_OPCODE takes precedence over BAD_LENGTH. A packet of any length with an unknown opcode is consumed to its last beat. A command that completes with any status other than OK changes no table.
+A command is dispatched only when its completion has room in the completion queue. BAD_OPCODE takes precedence over BAD_LENGTH. A packet of any length with an unknown opcode is consumed to its last beat. A refused packet is completed after its last beat. A command that completes with any status other than OK changes no table.
 
 Ordering rules
 ~~~~~~~~~~~~~~
