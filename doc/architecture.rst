@@ -332,7 +332,7 @@ Level 0 holds one-word roots, and a result word is a 20-bit next hop in which ev
 Reserve
 ^^^^^^^
 
-Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset. A node pool clears the tag from the first and last word of every reserve block once the reset sweep releases the node memories' update cycles, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k in a pool, the block it unlinks in that pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released and merges like any other block.
+Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset in ascending class order, class 1 lowest. A node pool clears the tag from the first and last word of every reserve block once the reset sweep releases the node memories' update cycles, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k in a pool, the block it unlinks in that pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released. A node pool releases it as one block, which merges with a free block above it or lowers the bump pointer as any release does, and the result pool returns it in class-sized pieces, largest first, as after a split.
 
 A delete takes at most one block, and always in a pool where the same delete unlinks a block of the same class or a larger one, so its own release gives back every reserve class it draws. The deletes that take a block are these:
 

@@ -608,7 +608,7 @@ Pools
 
 Node and result memory is handed out in blocks by size class. POOL_FREE[p] reports the words of pool p that are neither in use, nor waiting in the deferred-free queue, nor held in reserve. A block unlinked by a command is released 64 cycles after that command's publishing write, and POOL_FREE counts its words from that cycle on (less a reserve refill, below), even while the pool is still merging it with its neighbours. After reset every POOL_FREE register reads its pool's size less its reserve.
 
-Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits. When a delete takes the reserve block of class k, the block it unlinks in the same pool is marked, and on its release the first class-k words refill the reserve and the rest return to the free words. An insert first checks that every pool it needs can supply its block, and an insert that completes NO_SPACE has taken and split nothing, so every POOL_FREE reads as it did before the insert.
+Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits. When a delete takes the reserve block of class k, the block it unlinks in the same pool is marked, and on its release the first class-k words refill the reserve and the rest return to the free words, in pool 11 in class-sized pieces, largest first, as after a split. An insert first checks that every pool it needs can supply its block, and an insert that completes NO_SPACE has taken and split nothing, so every POOL_FREE reads as it did before the insert.
 
 A request of class k is served from the first of these that has a block: the free list of class k, the pool's never-used region above its bump pointer, and the smallest non-empty list above k. Free lists are last in, first out. In pools 1 to 10, list k holds free blocks of CLASS_SIZE[k] words up to one word short of the next class, and the top list every larger block, so any block on list k or above can serve class k. When a larger free block is split, the request gets its first words. Pools 1 to 10 keep the rest as one free block, and pools 0 and 11 return it in class-sized pieces, largest first. In pools 1 to 10 a released block merges with a free block directly below or above it, and a block that ends at the bump pointer lowers the bump pointer, together with a free block below it. Reserve blocks never merge. Once every release due has finished, the status of an insert (OK or NO_SPACE) therefore follows from the earlier commands. The address of a block is not visible at the ports, and a testbench can also rely on POOL_FREE, on NO_SPACE being an insert status only, and on a refused insert changing no POOL_FREE.
 
