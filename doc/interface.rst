@@ -401,7 +401,7 @@ An IPv6 tuple takes two tuples' memories. An IPv6 mask is only allowed on an eve
      - BAD_TUPLE
    * - The tuple holds a rule
      - TUPLE_BUSY
-   * - IPv6 mask on tuple 2k while tuple 2k + 1 is configured or holds a rule
+   * - IPv6 mask on tuple 2k while tuple 2k + 1 is configured by a TUPLE_MASK of its own or holds a rule
      - TUPLE_BUSY
    * - Otherwise
      - OK
