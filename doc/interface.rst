@@ -511,7 +511,7 @@ When ``rst_n`` rises, a sweep writes every row of the VRF root table, the host t
 Registers
 ---------
 
-All registers are 32 bits wide at the byte addresses below, and address bits [1:0] are ignored. Reads of unmapped addresses return 0, and writes to them or to read-only registers are ignored. Every response is OKAY. ``wstrb`` selects the bytes written in SCRATCH and IRQ_ENABLE. Writes to CTRL and IRQ_STATUS take the whole data word whatever the strobes. The block serves one access at a time and raises each ready in the cycle after it sees the request, so an access takes at least four cycles.
+All registers are 32 bits wide at the byte addresses below, and address bits [1:0] are ignored. Bits that a register does not define read 0. Reads of unmapped addresses return 0, and writes to them or to read-only registers are ignored. Every response is OKAY. ``wstrb`` selects the bytes written in SCRATCH and IRQ_ENABLE. Writes to CTRL and IRQ_STATUS take the whole data word whatever the strobes. The block serves one access at a time and raises each ready in the cycle after it sees the request, so an access takes at least four cycles.
 
 .. list-table::
    :header-rows: 1
@@ -539,7 +539,7 @@ All registers are 32 bits wide at the byte addresses below, and address bits [1:
    * - 0x010
      - STATUS
      - RO
-     - Bit 0 sweep running, bit 1 a command is being received, buffered or executed, bit 2 lookups enabled
+     - Bit 0 sweep running, bit 1 a command is being received, buffered or executed, bit 2 lookups enabled. A completion waiting to be sent does not set bit 1.
    * - 0x014
      - SWEEP_ROW
      - RO
