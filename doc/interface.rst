@@ -511,7 +511,7 @@ When ``rst_n`` rises, a sweep writes every row of the VRF root table, the host t
 Registers
 ---------
 
-All registers are 32 bits wide at the byte addresses below, and address bits [1:0] are ignored. Bits that a register does not define read 0. Reads of unmapped addresses return 0, and writes to them or to read-only registers are ignored. Every response is OKAY. ``wstrb`` selects the bytes written in SCRATCH and IRQ_ENABLE. Writes to CTRL and IRQ_STATUS take the whole data word whatever the strobes. The block serves one access at a time and raises each ready in the cycle after it sees the request, so an access takes at least four cycles.
+All registers are 32 bits wide at the byte addresses below, and address bits [1:0] are ignored. Bits that a register does not define read 0. Reads of unmapped addresses return 0, and writes to them or to read-only registers are ignored. Every response is OKAY. ``wstrb`` selects the bytes written in SCRATCH and IRQ_ENABLE. Writes to CTRL and IRQ_STATUS take the whole data word whatever the strobes. The block serves one access at a time and raises each ready in the cycle after it sees the request, so an access takes at least four cycles. A write is seen once both ``awvalid`` and ``wvalid`` are high.
 
 .. list-table::
    :header-rows: 1
