@@ -495,7 +495,7 @@ Where requests meet on one resource, the outcome is as follows.
    * - An AXI4-Lite read and write presented in the same cycle
      - The write is served first
    * - A counter read in the cycle it changes
-     - The read returns the value before or after the change
+     - The read returns the value before or after the change. A read returns the register as it stands in the cycle after its address handshake. LOOKUP counts a key from the cycle after its acceptance, and CMD_COUNT, CMD_ERRORS, UPDATE_MAX and the occupancy registers (ROUTES_V4, ROUTES_V6, HOST_ROUTES, ACL_RULES) count a completion from the cycle after it is queued, at the latest the cycle in which it is first presented.
    * - CTRL counter clear in the cycle a counter would count
      - The counter reads 0 afterwards, and that count is lost
    * - IRQ_STATUS write-1-to-clear in the cycle the same cause is raised
