@@ -181,7 +181,7 @@ Among the matching rules, the one with the highest priority wins, and on equal p
 Consistency
 ~~~~~~~~~~~
 
-Every result equals the lookup of one table state: the state before or after one command. A lookup accepted in the cycle after a completion has been presented on ``m_cpl_tvalid`` (or later) sees that command and every earlier one. The ordering rules below make this hold.
+Every result equals the lookup of one table state: the state before or after one command. Successive results never show an older table state than an earlier result. A lookup accepted in the cycle after a completion has been presented on ``m_cpl_tvalid`` (or later) sees that command and every earlier one. The ordering rules below make this hold.
 
 Commands
 --------
