@@ -93,6 +93,8 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Whole reduced-size build | 360 MHz | 343,207 cells with 40 macros, worst setup slack +1,140 ps, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make pnr-synth` |
 | Whole full-size build | 360 MHz | 800,796 cells with 619 macros, worst setup slack +1,133 ps, 2 h 1 min and 3.0 GB, on the same earlier RTL | `make synth` |
 
+The slack figures of `make synth` and `make pnr-synth` leave out every path from `rst_n`, which `scripts/synth_report.sh` declares a false path because before placement that net reaches every register unbuffered. Because `rst_n` is a synchronous reset with no register inside the block, its release must reach every flip-flop within one cycle, and no layout times that network at full size.
+
 ### Layout
 
 Each unit is laid out at the reduced size through its flat-port wrapper, at 360 MHz, from the one `syn/config.mk` and `syn/constraints.sdc`. Tiles and flip-flops share one clock tree. Cells are counted after synthesis.
@@ -146,6 +148,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
 - Layout: fhd_res, fhd_ctl and fhd_key lay out clean at both corners, and the first attempt at acl_lookup failed in clock tree synthesis, where hold repair reached its buffer limit with the rule ID alignment registers still 223 ps short of hold. Its cause (the clock of the eight tiles against that of the registers they feed) has not been looked into. Not laid out yet: the two halves of fhd_trie (`trie_head`, `trie_tail`), the stash part of fhd_acl (`acl_stash`), the four parts of fhd_aupd (`aupd_rows`, `aupd_path`, `aupd_core`, `aupd_stash_scan`), the five parts of fhd_rupd and fhd_alloc. Each unit takes about 80 minutes and 8 GB here, and only one runs at a time. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The five fhd_rupd parts add 8,151 buffers at their ports over the 62,091 cells of the whole engine, and the path from the block keeper's block base through the sequencer's copy address to the bank ports crosses two parts with no register, so each part times its piece against port budgets. The trie, ACL and fhd_aupd wrappers repeat wiring from their units; they were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch), and that comparison is not in CI. Hold after routing is thin at the fast corner (+5.1 ps in fhd_res, +23.0 ps in fhd_key).
 - Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 5, two groups over 15 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 171 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists.
+- The reset network is not timed at full size, because the synthesis slack leaves out the paths from `rst_n` and no full-size layout exists.
 - Synthesis of the whole block, reduced or full size, has not run since the merging allocator, the stash read port, the skip-row bound, the allocator's register files and the split of the route engine. The full-size build with its register file macros is checked by `make elab` only. The last full-size synthesis took 2 h 1 min of wall time.
 - Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, only on seed 1 of smoke and random, and on the RTL before the merging allocator. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL.
 - Formal, route fence: `fhd_rupd_fence_long` reaches depth 44, where a split and a merge into a regular node publish, but a merge through a surviving ancestor was not reached, and the two deep route jobs last ran before the route engine was split into modules (`fhd_rupd_fence` in CI runs on the split engine).
