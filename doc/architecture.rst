@@ -332,7 +332,7 @@ Level 0 holds one-word roots, and a result word is a 20-bit next hop in which ev
 Reserve
 ^^^^^^^
 
-Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset. A node pool clears the tag from the first and last word of every reserve block once the reset sweep releases the node memories' update cycles, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k in a pool, the block it unlinks in that pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released and merges like any other block.
+Every pool except level 0 keeps one reserve block per size class for route deletes, carved from the top of the pool at reset in ascending class order, class 1 lowest. A node pool clears the tag from the first and last word of every reserve block once the reset sweep releases the node memories' update cycles, and no command starts before it has done so. Reserve blocks never merge, because their edge words carry no tag. A delete takes an ordinary free block first and the reserve only when none fits. When it draws reserve class k in a pool, the block it unlinks in that pool is marked. On its release the first class-k words of that block refill the reserve (a node pool clears their edge words first), and the rest is released. A node pool releases it as one block, which merges with a free block above it or lowers the bump pointer as any release does, and the result pool returns it in class-sized pieces, largest first, as after a split.
 
 A delete takes at most one block, and always in a pool where the same delete unlinks a block of the same class or a larger one, so its own release gives back every reserve class it draws. The deletes that take a block are these:
 
@@ -399,4 +399,8 @@ Reset is synchronous. After reset ``fhd_ctl`` sweeps every row of the root table
 Reduced-size build
 ------------------
 
-The define ``FHD_REDUCED`` selects small tables for layout: 512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers. Every unit keeps its logic, and the command formats are unchanged. It is a build for ``make pnr`` and the gate-level checks only.
+The define ``FHD_REDUCED`` selects small tables: 512 rows per node memory, 2,048 result words, 320 rows per host way, two ACL tuples of 160 rows, an 8-entry stash and 8 range checkers. Every unit keeps its logic, and the command formats are unchanged.
+
+The reset sweep takes 2,048 cycles, and SWEEP_ROW ends at 2,048. A 16-bit hash h selects ACL row (h x 5) >> 11 and host row (h x 5) >> 10. Every node pool, level 0 included, is 512 words and the result pool is 2,048 words, with the same reserves as at full size (352 words in each of pools 1 to 10 and 663 in pool 11). Tuples 2 to 7 and range checkers 8 to 63 do not exist, and no command may name them.
+
+The build is used for ``make pnr``, the gate-level checks, the formal proofs and the second top-level testbench (``make tb-reduced``).

@@ -134,7 +134,7 @@ Lookups
 Key port
 ~~~~~~~~
 
-``key_ready`` is low in one cycle of every six, so you can offer at most five keys in six cycles (300 Mpps at 360 MHz). The low cycle repeats with a fixed period of six from the end of the reset sweep, whether or not keys are offered. ``key_ready`` is also low while ``rst_n`` is low and during the reset sweep. It never depends on ``key_valid``.
+``key_ready`` is low in one cycle of every six, so you can offer at most five keys in six cycles (300 Mpps at 360 MHz). The low cycles keep a fixed phase whether or not keys are offered, and the Reset section gives their cycle numbers. ``key_ready`` is also low while ``rst_n`` is low and during the reset sweep. It never depends on ``key_valid``.
 
 The result of a key accepted in cycle *c* is on the result port in cycle *c* + 44, with ``res_valid`` high for that one cycle. Results leave in acceptance order and are never held back, so your consumer must take every result in the cycle it appears.
 
@@ -181,7 +181,7 @@ Among the matching rules, the one with the highest priority wins, and on equal p
 Consistency
 ~~~~~~~~~~~
 
-Every result equals the lookup of one table state: the state before or after one command. A lookup accepted in the cycle after a completion has been presented on ``m_cpl_tvalid`` (or later) sees that command and every earlier one. The ordering rules below make this hold.
+Every result equals the lookup of one table state: the state before or after one command. Successive results never show an older table state than an earlier result. A lookup accepted in the cycle after a completion has been presented on ``m_cpl_tvalid`` (or later) sees that command and every earlier one. The ordering rules below make this hold.
 
 Commands
 --------
@@ -401,7 +401,7 @@ An IPv6 tuple takes two tuples' memories. An IPv6 mask is only allowed on an eve
      - BAD_TUPLE
    * - The tuple holds a rule
      - TUPLE_BUSY
-   * - IPv6 mask on tuple 2k while tuple 2k + 1 is configured or holds a rule
+   * - IPv6 mask on tuple 2k while tuple 2k + 1 is configured by a TUPLE_MASK of its own or holds a rule
      - TUPLE_BUSY
    * - Otherwise
      - OK
@@ -425,7 +425,7 @@ Completions
    * - [31:20]
      - Zero
    * - [47:32]
-     - Execution cycles, from dispatch to the end of the command, saturating at 65,535 (0 for commands refused before dispatch and for NOP)
+     - Execution cycles, from dispatch to the end of the command, saturating at 65,535 (0 for NOP and for commands that complete BAD_OPCODE or BAD_LENGTH)
    * - [48]
      - The ACL rule was placed in the stash
    * - [54:49]
@@ -470,7 +470,7 @@ Completions
      - BAD_ROW
      - A route command met a node row that no command writes, so the trie memory has been corrupted
 
-BAD_OPCODE takes precedence over BAD_LENGTH. A packet of any length with an unknown opcode is consumed to its last beat. A command that completes with any status other than OK changes no table.
+A command is dispatched only when its completion has room in the completion queue. BAD_OPCODE takes precedence over BAD_LENGTH. A packet of any length with an unknown opcode is consumed to its last beat. A refused packet is completed after its last beat. A command that completes with any status other than OK changes no table.
 
 Ordering rules
 ~~~~~~~~~~~~~~
@@ -495,7 +495,7 @@ Where requests meet on one resource, the outcome is as follows.
    * - An AXI4-Lite read and write presented in the same cycle
      - The write is served first
    * - A counter read in the cycle it changes
-     - The read returns the value before or after the change
+     - The read returns the value before or after the change. A read returns the register as it stands in the cycle after its address handshake. LOOKUP counts a key from the cycle after its acceptance, and CMD_COUNT, CMD_ERRORS, UPDATE_MAX and the occupancy registers (ROUTES_V4, ROUTES_V6, HOST_ROUTES, ACL_RULES) count a completion from the cycle after it is queued, at the latest the cycle in which it is first presented.
    * - CTRL counter clear in the cycle a counter would count
      - The counter reads 0 afterwards, and that count is lost
    * - IRQ_STATUS write-1-to-clear in the cycle the same cause is raised
@@ -506,12 +506,12 @@ Reset
 
 While ``rst_n`` is low, ``key_ready``, ``s_cmd_tready``, ``m_cpl_tvalid``, ``res_valid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low and no port accepts a transfer. A reset drops every lookup in flight and the command in flight without a result or completion, empties the command and completion buffers, clears every register and counter, removes every route, host route, rule, tuple mask and range checker (checkers return to field 0, low 0, high 0), and frees all node and result memory.
 
-When ``rst_n`` rises, a sweep writes every row of the VRF root table, the host table and the ACL memories to invalid, one row per cycle, 10,240 cycles in all. The memories start with unknown contents, and only the sweep makes them valid. During the sweep ``key_ready`` and ``s_cmd_tready`` stay low. AXI4-Lite is served from the first cycle after reset, and SWEEP_ROW shows the progress. Lookups and commands are accepted from the cycle after the sweep ends.
+When ``rst_n`` rises, a sweep writes every row of the VRF root table, the host table and the ACL memories to invalid, one row per cycle. The memories start with unknown contents, and only the sweep makes them valid. During the sweep ``key_ready`` and ``s_cmd_tready`` stay low. AXI4-Lite is served from the first cycle after reset, and SWEEP_ROW shows the progress. Counting the first cycle with ``rst_n`` high as cycle 1, the sweep takes cycles 1 to 10,240, keys and commands are accepted from cycle 10,241, and ``key_ready`` is low in every cycle whose number is a multiple of six.
 
 Registers
 ---------
 
-All registers are 32 bits wide at the byte addresses below, and address bits [1:0] are ignored. Reads of unmapped addresses return 0, and writes to them or to read-only registers are ignored. Every response is OKAY. ``wstrb`` selects the bytes written in SCRATCH and IRQ_ENABLE. Writes to CTRL and IRQ_STATUS take the whole data word whatever the strobes. The block serves one access at a time and raises each ready in the cycle after it sees the request, so an access takes at least four cycles.
+All registers are 32 bits wide at the byte addresses below, and address bits [1:0] are ignored. Bits that a register does not define read 0. Reads of unmapped addresses return 0, and writes to them or to read-only registers are ignored. Every response is OKAY. ``wstrb`` selects the bytes written in SCRATCH and IRQ_ENABLE. Writes to CTRL and IRQ_STATUS take the whole data word whatever the strobes. The block serves one access at a time and raises each ready in the cycle after it sees the request, so an access takes at least four cycles. A write is seen once both ``awvalid`` and ``wvalid`` are high.
 
 .. list-table::
    :header-rows: 1
@@ -539,7 +539,7 @@ All registers are 32 bits wide at the byte addresses below, and address bits [1:
    * - 0x010
      - STATUS
      - RO
-     - Bit 0 sweep running, bit 1 a command is being received, buffered or executed, bit 2 lookups enabled
+     - Bit 0 sweep running, bit 1 a command is being received, buffered or executed, bit 2 lookups enabled. A completion waiting to be sent does not set bit 1.
    * - 0x014
      - SWEEP_ROW
      - RO
@@ -608,7 +608,7 @@ Pools
 
 Node and result memory is handed out in blocks by size class. POOL_FREE[p] reports the words of pool p that are neither in use, nor waiting in the deferred-free queue, nor held in reserve. A block unlinked by a command is released 64 cycles after that command's publishing write, and POOL_FREE counts its words from that cycle on (less a reserve refill, below), even while the pool is still merging it with its neighbours. After reset every POOL_FREE register reads its pool's size less its reserve.
 
-Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits. When a delete takes the reserve block of class k, the block it unlinks in the same pool is marked, and on its release the first class-k words refill the reserve and the rest return to the free words. An insert first checks that every pool it needs can supply its block, and an insert that completes NO_SPACE has taken and split nothing, so every POOL_FREE reads as it did before the insert.
+Pools 1 to 11 keep one block of every size class in reserve for route deletes, so that a delete never fails for lack of space. A delete takes an ordinary free block first and the reserve only when none fits. When a delete takes the reserve block of class k, the block it unlinks in the same pool is marked, and on its release the first class-k words refill the reserve and the rest return to the free words, in pool 11 in class-sized pieces, largest first, as after a split. An insert first checks that every pool it needs can supply its block, and an insert that completes NO_SPACE has taken and split nothing, so every POOL_FREE reads as it did before the insert.
 
 A request of class k is served from the first of these that has a block: the free list of class k, the pool's never-used region above its bump pointer, and the smallest non-empty list above k. Free lists are last in, first out. In pools 1 to 10, list k holds free blocks of CLASS_SIZE[k] words up to one word short of the next class, and the top list every larger block, so any block on list k or above can serve class k. When a larger free block is split, the request gets its first words. Pools 1 to 10 keep the rest as one free block, and pools 0 and 11 return it in class-sized pieces, largest first. In pools 1 to 10 a released block merges with a free block directly below or above it, and a block that ends at the bump pointer lowers the bump pointer, together with a free block below it. Reserve blocks never merge. Once every release due has finished, the status of an insert (OK or NO_SPACE) therefore follows from the earlier commands. The address of a block is not visible at the ports, and a testbench can also rely on POOL_FREE, on NO_SPACE being an insert status only, and on a refused insert changing no POOL_FREE.
 
@@ -653,7 +653,7 @@ Path search
 
 When both candidate buckets are full, the block searches for a path of moves. The search keeps one list of buckets per way. The way 0 list starts with h0 and the way 1 list with h1, both at depth 0. A bucket is read only if it is on a list, and it is read at most once.
 
-The search runs in rounds, one per update cycle of the table (every six clock cycles). Round 0 is the read of the two candidate buckets. In every later round r, each way reads the first unread bucket on its list if that bucket was listed in round r - 2 or earlier. Otherwise the way reads nothing in that round. Round 1 therefore never reads.
+The search runs in rounds, one per update cycle of the table (every six clock cycles). Round 0 is the read of the two candidate buckets. In every later round r, each way reads the first unread bucket on its list if that bucket was listed in round r - 2 or earlier, and otherwise reads nothing in that round. The children that round 0 takes from slot 1 count as listed in round 1. Round 1 therefore never reads.
 
 Every entry of a bucket read in round r is a child. The child's bucket is its other candidate bucket, in the other way, computed from its key, and the child's depth is one more than the depth of the bucket it was read from. The children of round r are taken in this order: way 0 slot 0, way 1 slot 0, way 0 slot 1, way 1 slot 1. Each child is handled as follows, and the first rule that applies decides:
 
@@ -828,4 +828,4 @@ The row index is (h x 5) >> 10 for the ACL memories (0 to 319) and (h x 5) >> 5 
 Update timing
 -------------
 
-Lookups own five cycles of every six at every memory. The update engines get the sixth, so each table memory takes one update access every six cycles. A route insert walks the trie and copies one result or child array, and each copied word costs two update accesses. At full lookup load, route updates must take 400 cycles on average and never more than 2,000, measured from the last beat of the command to its completion.
+Lookups own five cycles of every six at every memory. The update engines get the sixth, so each table memory takes one update access every six cycles. A route insert walks the trie and copies one result or child array, and each copied word costs two update accesses. At full lookup load, route updates must take 400 cycles on average and never more than 2,000, measured from the later of the command's last beat and the previous command's completion.
