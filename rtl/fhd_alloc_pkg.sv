@@ -236,7 +236,7 @@ package fhd_alloc_pkg;
   endfunction
 
   // Reserve classes held in a pool of the given rows. A pool too small for the whole reserve,
-  // as in the reduced-size build, keeps only the smallest classes that fill half of it, so deletes
+  // as in the allocator proofs, keeps only the smallest classes that fill half of it, so deletes
   // of its larger arrays can wait for space.
   function automatic int unsigned reserve_fit_classes(input int unsigned pool,
                                                       input int unsigned rows);
