@@ -72,9 +72,18 @@ module fhd_aupd_stash_scan
     end
   end
 
+  // Clear the sampled valid flags under reset. The count below reloads from them, and after a
+  // reset of one cycle they would still hold the entries from before it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_q <= '0;
+    end else begin
+      used_q <= entry_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < STASH_ENTRIES; i++) begin
-      used_q[i] <= entry_valid[i];
       for (int unsigned way = 0; way < ACL_WAYS; way++) begin
         refill_q[way][i] <= same_bucket[way][i];
       end

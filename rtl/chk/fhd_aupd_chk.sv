@@ -222,6 +222,29 @@ module fhd_aupd_chk
   a_stash_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stash_used) <= STASH_ENTRIES);
 
+  // The stash count follows the valid entries two cycles late. The delayed counts here are
+  // cleared with the entries, so a count from before a reset of one cycle still fails.
+  logic [STASH_COUNT_W-1:0]                    valid_entries;
+  logic [              1:0][STASH_COUNT_W-1:0] valid_entries_q;
+
+  always_comb begin
+    valid_entries = '0;
+    for (int unsigned i = 0; i < STASH_ENTRIES; i++) begin
+      valid_entries += STASH_COUNT_W'(stash_entries[i].valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_entries_q <= '0;
+    end else begin
+      valid_entries_q <= {valid_entries_q[0], valid_entries};
+    end
+  end
+
+  a_stash_used_count :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_used == valid_entries_q[1]);
+
   // Keep the last known contents of every row that a command reads or writes
   logic       [ACL_BANKS-1:0]                   acl_known_q;
   logic       [ACL_BANKS-1:0][ ACL_INDEX_W-1:0] acl_known_addr_q;
