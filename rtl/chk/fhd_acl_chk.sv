@@ -73,13 +73,16 @@ module fhd_acl_chk
   assert property (@(posedge clk) disable iff (!rst_n) stash_ack |-> !probe_valid)
   else $error("stash write at the end of a probe cycle");
 
-  // A stash read answers in the next cycle with the rule the entry held when it was named
+  // A stash read made outside reset answers in the next cycle with the rule the entry held when
+  // it was named
   acl_rule_t stash_named_rule;
 
   assign stash_named_rule = stash_entries[stash_rd_index].rule;
 
   a_stash_read_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_valid == $past(stash_rd_req))
+  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_valid == $past(
+      stash_rd_req && rst_n
+  ))
   else $error("stash read answer not one cycle after its request");
 
   a_stash_read_rule :

@@ -170,10 +170,13 @@ module fhd_aupd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       stash_wr_req && !stash_wr_entry.valid |-> stash_entries[stash_wr_index].valid);
 
-  // Stash reads name a live entry while no stash write waits, and each is answered in the next
-  // cycle. The refill rule is the selected entry's own when the row builder takes it.
+  // Stash reads name a live entry while no stash write waits, and each read made outside reset
+  // is answered in the next cycle. The refill rule is the selected entry's own when the row
+  // builder takes it.
   a_stash_read_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_valid == $past(stash_rd_req));
+  assert property (@(posedge clk) disable iff (!rst_n) stash_rd_valid == $past(
+      stash_rd_req && rst_n
+  ));
   a_stash_read_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       stash_rd_req |-> stash_entries[stash_rd_index].valid);
