@@ -1628,6 +1628,47 @@ package fhd_aupd_test_pkg;
       check_host_table("after reset");
     endtask
 
+    // Reset for exactly one cycle with rules in the stash. The stash count must read zero in
+    // every cycle after it, the first ones included.
+    task test_short_reset();
+      acl_rule_t rule;
+      status_e status;
+      int unsigned stale;
+      $display("[%0d] one-cycle reset with stash entries", vif.cycle);
+      write_mask(0, 1'b1, FAMILY_V4, '0, "empty IPv4 mask on tuple 0");
+
+      // Send variants that differ only in a range reference, so four fill the bucket pair and
+      // two spill
+      rule = random_rule();
+      for (int variant = 0; variant < 6; variant++) begin
+        rule.range0  = '{valid: 1'b1, index: RANGE_INDEX_W'(variant)};
+        rule.rule_id = RULE_ID_W'(variant);
+        insert_rule(0, FAMILY_V4, rule, status);
+        check(status == ST_OK, $sformatf("variant %0d stored", variant));
+      end
+      repeat (2) @(negedge vif.clk);
+      check(stash_count() == 2 && 32'(vif.stash_used) == 2, $sformatf(
+            "two variants spilled: %0d stash entries, count %0d", stash_count(), vif.stash_used));
+
+      // Hold reset low over one clock edge and watch the count through the sweep
+      @(negedge vif.clk);
+      apply_reset(1);
+      stale = 0;
+      while (vif.sweep) begin
+        if (vif.stash_used != '0) begin
+          if (stale == 0) begin
+            $display("  stash count %0d at cycle %0d after a one-cycle reset", vif.stash_used,
+                     vif.cycle);
+          end
+          stale++;
+        end
+        @(negedge vif.clk);
+      end
+      check(stale == 0, $sformatf("stash count nonzero in %0d cycles after a one-cycle reset",
+                                  stale));
+      check_acl_tables("after a one-cycle reset");
+    endtask
+
     // Fill IPv4 or IPv6 tuples evenly with unique rule IDs until the first stash spill, then on
     // until the stash is full and an insert is refused
     task test_acl_fill(input bit v6, input int unsigned tuple_limit);
@@ -1787,6 +1828,7 @@ package fhd_aupd_test_pkg;
       test_one_way_refill();
       test_host_updates();
       test_reset();
+      test_short_reset();
       $display("  %0d inserts moved entries, %0d moves, longest path %0d, %0d probes",
                move_inserts, moves_total, moves_max, probes);
 
