@@ -6,6 +6,7 @@ BUILD ?= $(ROOT)/build/aupd
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 FILL_SEEDS ?= 1
+ARGS ?=
 
 VERILATOR ?= verilator
 VERILATOR_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -18,9 +19,9 @@ SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/aupd/fhd_aupd_tb.f))
 run: build
 	@for seed in $(SEEDS); do \
 	  fill=; for fill_seed in $(FILL_SEEDS); do [ $$seed = $$fill_seed ] && fill=+fill; done; \
-	  echo "fhd_aupd_tb seed $$seed $$fill"; \
-	  $(BUILD)/obj/fhd_aupd_tb +verilator+rand+reset+2 +verilator+seed+$$seed +ram_seed=$$seed \
-	    $$fill 2>&1 | tee $(BUILD)/seed$$seed.log; status=$${PIPESTATUS[0]}; \
+	  echo "fhd_aupd_tb seed $$seed $$fill $(ARGS)"; \
+	  $(BUILD)/obj/fhd_aupd_tb +verilator+rand+reset+2 +verilator+seed+$$seed +ram_seed=$$seed +draw=$$seed \
+	    $$fill $(ARGS) 2>&1 | tee $(BUILD)/seed$$seed.log; status=$${PIPESTATUS[0]}; \
 	  if [ $$status -ne 0 ] || ! grep -q ', 0 failed$$' $(BUILD)/seed$$seed.log; then \
 	    echo "fhd_aupd_tb seed $$seed FAILED, see $(BUILD)/seed$$seed.log"; exit 1; fi; \
 	done

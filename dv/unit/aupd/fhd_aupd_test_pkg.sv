@@ -8,8 +8,6 @@ package fhd_aupd_test_pkg;
   localparam int unsigned RANDOM_ACL_INSERTS = 500;
   localparam int unsigned RANDOM_HOST_INSERTS = 300;
   localparam int unsigned COMMAND_TIMEOUT = SWEEP_ROWS + 2000;
-  localparam int unsigned SEARCH_LIST = 64;
-  localparam int unsigned SEARCH_DEPTH = 32;
   localparam int unsigned ACL_TABLE_SLOTS = ACL_WAYS * ACL_ROWS * ACL_SLOTS;
   localparam int unsigned HOST_RATED = 32768;
   localparam int unsigned FILL_CHECK_PERIOD = 2048;
@@ -63,6 +61,10 @@ package fhd_aupd_test_pkg;
     int unsigned moves_total;
     int unsigned moves_max;
 
+    // IPv6 placements that differ from the model fail only with +v6_placement
+    bit v6_placement;
+    int unsigned v6_differences;
+
     function new(virtual fhd_aupd_tb_if vif);
       this.vif = vif;
       model = new();
@@ -74,6 +76,8 @@ package fhd_aupd_test_pkg;
       move_inserts = 0;
       moves_total = 0;
       moves_max = 0;
+      v6_placement = $test$plusargs("v6_placement");
+      v6_differences = 0;
       clear_shadow();
     endfunction
 
@@ -238,21 +242,13 @@ package fhd_aupd_test_pkg;
       end
     endfunction
 
-    function bit acl_bucket_free(input int unsigned tuple, input bit wide, input int unsigned way,
-                                 input int unsigned row);
-      acl_row_t rows[2];
-      acl_shadow_rows(tuple, wide, way, row, rows);
-      return !(acl_slot_used(rows, 0) && acl_slot_used(rows, 1));
-    endfunction
-
-    // The engine's own search order. Reads go in rounds, one per update cycle, and in each round
-    // a way reads the next bucket of its list if that bucket was listed two rounds before or
-    // earlier. The candidate buckets are round 0. The entries of the rows read in a round are
-    // hashed in the order way 0 slot 0, way 1 slot 0, way 0 slot 1, way 1 slot 1. An ACL bucket
-    // whose free bit is set ends the search when it is listed, a host bucket when it is read.
-    function void model_search(input bit host, input int unsigned tuple, input bit wide,
-                               input int unsigned root0, input int unsigned root1,
-                               output search_result_t result);
+    // The engine's own search order for a host route. Reads go in rounds, one per update cycle,
+    // and in each round a way reads the next bucket of its list if that bucket was listed two
+    // rounds before or earlier. The candidate buckets are round 0. The entries of the rows read
+    // in a round are hashed in the order way 0 slot 0, way 1 slot 0, way 0 slot 1, way 1 slot 1.
+    // A host bucket with a free slot ends the search when it is read.
+    function void host_search(input int unsigned root0, input int unsigned root1,
+                              output search_result_t result);
       int unsigned bucket_list[2][$];
       int unsigned depth_list[2][$];
       int round_list[2][$];
@@ -283,26 +279,17 @@ package fhd_aupd_test_pkg;
 
         // Look at the rows of this round
         for (int w = 0; w < 2; w++) begin
-          acl_row_t rows[2];
           if (!reading[w]) begin
             continue;
           end
-          if (!host) begin
-            acl_shadow_rows(tuple, wide, w, row[w], rows);
-          end
           for (int s = 0; s < 2; s++) begin
-            if (host) begin
-              used[w][s] = host_shadow[w][row[w]][s].valid;
-              other[w][s] = host_bucket({host_shadow[w][row[w]][s].vrf,
-                                         host_shadow[w][row[w]][s].addr}, 1 - w);
-            end else begin
-              used[w][s]  = acl_slot_used(rows, s);
-              other[w][s] = acl_bucket(acl_slot_rule(rows, s, wide).key, 1 - w);
-            end
+            used[w][s] = host_shadow[w][row[w]][s].valid;
+            other[w][s] =
+                host_bucket({host_shadow[w][row[w]][s].vrf, host_shadow[w][row[w]][s].addr}, 1 - w);
           end
         end
         for (int w = 0; w < 2; w++) begin
-          if (reading[w] && (host || round == 0) && !(used[w][0] && used[w][1])) begin
+          if (reading[w] && !(used[w][0] && used[w][1])) begin
             result.found = 1'b1;
             result.root_free = (depth[w] == 0);
             result.min_depth = depth[w];
@@ -323,12 +310,6 @@ package fhd_aupd_test_pkg;
             way   = 1 - w;
             if (listed[way].exists(child)) begin
               continue;
-            end
-            if (!host && acl_bucket_free(tuple, wide, way, child)) begin
-              result.found = 1'b1;
-              result.min_depth = depth[w] + 1;
-              result.depths[depth[w]+1] = 1'b1;
-              return;
             end
             if (bucket_list[way].size() < SEARCH_LIST) begin
               listed[way][child] = 1'b1;
@@ -759,6 +740,30 @@ package fhd_aupd_test_pkg;
           end
         end
       end
+      // Compare every bucket slot with the model's placement
+      for (int t = 0; t < ACL_TUPLES; t++) begin
+        if (model.claimed(t)) begin
+          continue;
+        end
+        for (int w = 0; w < ACL_WAYS; w++) begin
+          for (int row = 0; row < ACL_ROWS; row++) begin
+            acl_row_t rows[2];
+            rows[0] = acl_image[2*t+w][row];
+            rows[1] = model.wide(t) ? acl_image[2*t+2+w][row] : '0;
+            for (int s = 0; s < ACL_SLOTS; s++) begin
+              bit used;
+              used = acl_slot_used(rows, s);
+              if (used != model.slot_used[t][w][row][s] || (used && acl_slot_rule(
+                      rows, s, model.wide(t)
+                  ) != model.slot_rule[t][w][row][s])) begin
+                errors++;
+                $display("  tuple %0d way %0d row %0d slot %0d differs from the model's placement",
+                         t, w, row, s);
+              end
+            end
+          end
+        end
+      end
       stash_valid = 0;
       for (int i = 0; i < STASH_ENTRIES; i++) begin
         if (!vif.stash[i].valid) begin
@@ -797,23 +802,20 @@ package fhd_aupd_test_pkg;
             "%s: stash_used %0d, expected %0d", what, vif.stash_used, stash_valid));
     endtask
 
-    // Predict an ACL insert from the current table image
+    // Predict an ACL insert and place it in the model's tables
     function status_e predict_insert(input int unsigned tuple, input family_e family,
                                      input acl_rule_t rule, output bit to_stash,
-                                     output search_result_t search);
+                                     output slot_ref_t written[$]);
       int unsigned stash_free;
       to_stash = 1'b0;
-      search.found = 1'b0;
-      search.root_free = 1'b0;
+      written.delete();
       if (model.rule_refused(tuple, family)) begin
         return ST_BAD_TUPLE;
       end
       if (model.has_rule(tuple, rule)) begin
         return ST_EXISTS;
       end
-      model_search(1'b0, tuple, family == FAMILY_V6, acl_bucket(rule.key, 0), acl_bucket(rule.key, 1
-                   ), search);
-      if (search.found) begin
+      if (model.place_rule(tuple, rule, written)) begin
         return ST_OK;
       end
       stash_free = 0;
@@ -892,31 +894,6 @@ package fhd_aupd_test_pkg;
       return rule;
     endfunction
 
-    function acl_key_t prefix_mask(input int unsigned src_length, input int unsigned dst_length,
-                                   input bit v4);
-      acl_key_t mask;
-      int unsigned width;
-      width = v4 ? V4_ADDR_W : ADDR_W;
-      mask  = '0;
-      for (int i = 0; i < src_length; i++) begin
-        mask.src[width-1-i] = 1'b1;
-      end
-      for (int i = 0; i < dst_length; i++) begin
-        mask.dst[width-1-i] = 1'b1;
-      end
-      return mask;
-    endfunction
-
-    function acl_key_t field_mask(input bit vrf, input bit proto, input bit dport, input bit dscp);
-      acl_key_t mask;
-      mask = '0;
-      mask.vrf = {VRF_W{vrf}};
-      mask.proto = {PROTO_W{proto}};
-      mask.dport = {PORT_W{dport}};
-      mask.dscp = {DSCP_W{dscp}};
-      return mask;
-    endfunction
-
     // Insert one ACL rule and check the outcome against the model
     task insert_rule(input int unsigned tuple, input family_e family, input acl_rule_t rule,
                      output status_e status);
@@ -924,12 +901,12 @@ package fhd_aupd_test_pkg;
       bit to_stash;
       logic [DETAIL_W-1:0] detail;
       acl_rule_t stored;
-      search_result_t search;
+      slot_ref_t written[$];
       stash_entry_t [STASH_ENTRIES-1:0] stash_before;
       int unsigned moves;
       bit wide;
       stored = model.masked(tuple, family, rule);
-      expected = predict_insert(tuple, family, stored, to_stash, search);
+      expected = predict_insert(tuple, family, stored, to_stash, written);
       wide = (family == FAMILY_V6);
       stash_before = vif.stash;
       start_record();
@@ -952,9 +929,10 @@ package fhd_aupd_test_pkg;
       check(detail[DETAIL_STASH] == to_stash, $sformatf(
             "ACL insert rule %0d: stash detail %0b", rule.rule_id, detail[DETAIL_STASH]));
       if (status == ST_OK && !to_stash) begin
-        check(moves == search.min_depth, $sformatf(
-              "ACL insert rule %0d: %0d moves, expected %0d", rule.rule_id, moves, search.min_depth
-              ));
+        check(
+            moves + 1 == written.size(), $sformatf(
+            "ACL insert rule %0d: %0d moves, expected %0d", rule.rule_id, moves, written.size() - 1
+            ));
         check_moves(1'b0, tuple, wide, moves, $sformatf("ACL insert rule %0d", rule.rule_id));
         count_moves(moves);
       end else begin
@@ -973,7 +951,76 @@ package fhd_aupd_test_pkg;
       if (status == ST_OK) begin
         model.add_rule(tuple, stored);
       end
+      compare_placement(tuple, written, $sformatf("ACL insert rule %0d", rule.rule_id));
     endtask
+
+    // Compare the model's slots of one bucket with the rows seen on the update ports, and take
+    // the rows seen when they differ, so that one wrong placement is reported once
+    function int unsigned compare_bucket(input int unsigned tuple, input int unsigned way,
+                                         input int unsigned row);
+      acl_row_t rows[2];
+      int unsigned errors;
+      bit wide;
+      wide = model.wide(tuple);
+      acl_shadow_rows(tuple, wide, way, row, rows);
+      errors = 0;
+      for (int s = 0; s < ACL_SLOTS; s++) begin
+        bit used;
+        used = acl_slot_used(rows, s);
+        if (used != model.slot_used[tuple][way][row][s] || (used && acl_slot_rule(
+                rows, s, wide
+            ) != model.slot_rule[tuple][way][row][s])) begin
+          errors++;
+          $display("  tuple %0d way %0d row %0d slot %0d: %s, the model expects %s", tuple, way,
+                   row, s, used ? $sformatf("rule %0d", acl_slot_rule(rows, s, wide).rule_id)
+                   : "free", model.slot_used[tuple][way][row][s] ? $sformatf
+                   ("rule %0d", model.slot_rule[tuple][way][row][s].rule_id) : "free");
+        end
+      end
+      if (errors != 0) begin
+        follow_bucket(tuple, way, row);
+      end
+      return errors;
+    endfunction
+
+    // Copy one bucket from the rows seen on the update ports into the model
+    function void follow_bucket(input int unsigned tuple, input int unsigned way,
+                                input int unsigned row);
+      acl_row_t rows[2];
+      bit wide;
+      wide = model.wide(tuple);
+      acl_shadow_rows(tuple, wide, way, row, rows);
+      for (int s = 0; s < ACL_SLOTS; s++) begin
+        model.slot_used[tuple][way][row][s] = acl_slot_used(rows, s);
+        model.slot_rule[tuple][way][row][s] = acl_slot_rule(rows, s, wide);
+      end
+    endfunction
+
+    // Tuple whose table holds a bank, the even tuple for both halves of an IPv6 tuple
+    function int unsigned bank_tuple(input int unsigned bank);
+      return model.claimed(bank / 2) ? bank / 2 - 1 : bank / 2;
+    endfunction
+
+    // Check an insert's placement: every slot the model wrote and every row the block wrote
+    function void compare_placement(input int unsigned tuple, input slot_ref_t written[$],
+                                    input string what);
+      int unsigned errors;
+      errors = 0;
+      foreach (written[i]) begin
+        errors += compare_bucket(tuple, written[i].way, written[i].row);
+      end
+      foreach (acl_before[index]) begin
+        int unsigned bank;
+        bank = index / ACL_ROWS;
+        errors += compare_bucket(bank_tuple(bank), bank % 2, index % ACL_ROWS);
+      end
+      v6_differences += (errors != 0 && model.wide(tuple)) ? 1 : 0;
+      if (errors != 0 && model.wide(tuple) && !v6_placement) begin
+        $display("  %s: IPv6 placement differs from the model, a failure with +v6_placement", what);
+        return;
+      end
+      check(errors == 0, $sformatf("%s: slots as the model placed them", what));
+    endfunction
 
     // Find where a stored rule sits and whether its removal lets a stash entry move in
     function int unsigned expected_release(input int unsigned tuple, input acl_rule_t rule);
@@ -1050,7 +1097,11 @@ package fhd_aupd_test_pkg;
         refills += (release_count != 0 && !stash_holds(tuple, target)) ? 1 : 0;
       end
       stash_before = stash_count();
+      start_record();
       send(rule_command(OP_ACL_DELETE, tuple, family, rule), status, detail);
+      foreach (acl_before[index]) begin
+        follow_bucket(bank_tuple(index / ACL_ROWS), (index / ACL_ROWS) % 2, index % ACL_ROWS);
+      end
       check(status == expected, $sformatf(
             "ACL delete tuple %0d: got %s, expected %s", tuple, status.name(), expected.name()));
       if (status == ST_OK) begin
@@ -1107,7 +1158,7 @@ package fhd_aupd_test_pkg;
       search.root_free = 1'b0;
       if (opcode == OP_HOST_INSERT) begin
         if (!present) begin
-          model_search(1'b1, 0, 1'b0, bucket[0], bucket[1], search);
+          host_search(bucket[0], bucket[1], search);
           check(search.root_free == (free_slots > 0), "host shadow agrees with the read-back");
         end
         expected = present ? ST_EXISTS : (search.found ? ST_OK : ST_TABLE_FULL);
@@ -1628,9 +1679,10 @@ package fhd_aupd_test_pkg;
       check_host_table("after reset");
     endtask
 
-    // Fill IPv4 or IPv6 tuples evenly with unique rule IDs until the first stash spill, then on
-    // until the stash is full and an insert is refused
-    task test_acl_fill(input bit v6, input int unsigned tuple_limit);
+    // Fill IPv4 or IPv6 tuples evenly with the rules of one draw until the first stash spill, then
+    // on until the stash is full and an insert is refused
+    task test_acl_fill(input bit v6, input int unsigned tuple_limit, input int unsigned draw);
+      fhd_aupd_fill_draw stream;
       int unsigned tuple_list[$];
       int unsigned places;
       int unsigned inserts;
@@ -1639,19 +1691,15 @@ package fhd_aupd_test_pkg;
       family_e family;
       status_e status;
       bit spilled;
-      $display("[%0d] %s fill until the first stash spill", vif.cycle, v6 ? "IPv6" : "IPv4");
+      $display("[%0d] %s fill of draw %0d until the first stash spill", vif.cycle,
+               v6 ? "IPv6" : "IPv4", draw);
       apply_reset(3);
       wait_sweep();
+      stream = new(draw);
       family = v6 ? FAMILY_V6 : FAMILY_V4;
       for (int t = 0; t < ACL_TUPLES && tuple_list.size() < tuple_limit; t += v6 ? 2 : 1) begin
-        acl_key_t mask;
         tuple_list.push_back(t);
-        if (v6) begin
-          mask = prefix_mask(48 + 8 * t, 64 + 8 * t, 1'b0) | field_mask(1'b1, 1'b1, 1'b1, 1'b0);
-        end else begin
-          mask = prefix_mask(8 + 3 * t, 32 - t, 1'b1) | field_mask(1'b1, 1'b1, 1'b1, 1'(t % 2));
-        end
-        write_mask(t, 1'b1, family, mask, $sformatf("fill mask on tuple %0d", t));
+        write_mask(t, 1'b1, family, fill_mask(v6, t), $sformatf("fill mask on tuple %0d", t));
       end
       places = tuple_list.size() * ACL_TABLE_SLOTS;
       occupancy_target = (places * 85 + 99) / 100;
@@ -1670,7 +1718,7 @@ package fhd_aupd_test_pkg;
         acl_rule_t   rule;
         tuple = tuple_list[inserts%tuple_list.size()];
         do begin
-          rule = random_rule();
+          rule = stream.rule();
         end while (model.has_rule(
             tuple, model.masked(tuple, family, rule)
         ));
@@ -1687,8 +1735,9 @@ package fhd_aupd_test_pkg;
                    ("finds a path of %0d moves", unbounded.min_depth) : "finds no path either");
           spilled = 1'b1;
           spill_rules = model.total_rules() - 1;
-          $display("[%0d] first stash spill at rule %0d: %0d of %0d places in use, %0.2f%%",
-                   vif.cycle, inserts, spill_rules, places, 100.0 * spill_rules / places);
+          $display(
+              "[%0d] first stash spill at rule %0d in tuple %0d: %0d of %0d places in use, %0.2f%%",
+              vif.cycle, inserts, tuple, spill_rules, places, 100.0 * spill_rules / places);
           $display("  moves so far: %0d inserts moved entries, %0d moves, longest path %0d",
                    move_inserts, moves_total, moves_max);
         end
@@ -1760,6 +1809,9 @@ package fhd_aupd_test_pkg;
 
     // Run every test from reset
     task run();
+      int unsigned draw;
+      draw = 1;
+      void'($value$plusargs("draw=%d", draw));
       vif.cmd_valid = 1'b0;
       vif.cmd = '0;
       vif.peek_acl_en = 1'b0;
@@ -1792,12 +1844,20 @@ package fhd_aupd_test_pkg;
 
       // Run the fills, about 40 seconds of simulation, only when asked
       if ($test$plusargs("fill")) begin
-        test_acl_fill(1'b0, ACL_TUPLES);
-        test_acl_fill(1'b1, ACL_TUPLES / 2);
+        test_acl_fill(1'b0, ACL_TUPLES, draw);
+        test_acl_fill(1'b1, ACL_TUPLES / 2, draw);
         test_host_fill();
       end else begin
-        test_acl_fill(1'b0, 1);
+        test_acl_fill(1'b0, 1, draw);
         $display("[%0d] full fills skipped, run with +fill", vif.cycle);
+      end
+      if (v6_placement) begin
+        $display("  %0d IPv6 inserts placed otherwise than the model, each a failure",
+                 v6_differences);
+      end else begin
+        $display(
+            "  %0d IPv6 inserts placed otherwise than the model, failures only with +v6_placement",
+            v6_differences);
       end
 
       $display("%0d passed, %0d failed", passed, failed);

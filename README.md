@@ -163,6 +163,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - An ACL insert or delete among stash rules that collide in both buckets confirms them one per cycle with a single key comparator, so it takes up to about 64 cycles longer.
 - Area: the stash (`fhd_acl_stash`, 241,160 cells at full size before its read port) was 30 percent of the block and has not been synthesized at full size since.
 - The ACL occupancy margin is thin: the lowest first-spill figures over seeds 1 to 3 of the unit fill are 85.7 percent for IPv4 and 86.5 percent for IPv6.
+- IPv6 placement differs from the cuckoo insert order of the interface guide in rare inserts. In draw 1 of the unit fill, insert 4,393 into tuple 2 should move four rules and end in way 0 row 284, whose slot 1 is free. The block moves four other rules and ends in way 1 row 100, which is what the order gives when way 0 row 284 is taken as full. Draw 2 shows the same once (insert 3,596 into tuple 0, way 0 row 20). The cause has not been found. `unit_aupd` counts such inserts without failing, and `unit_aupd_placement`, listed in `dv/tests/known_issues.txt`, runs the same bench with each one a failure. Every IPv4 insert of the unit bench is placed as in the model.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows.
 - In CI the suite runs once, on the coverage builds, so a fault that showed only in a plain build would reach CI through the mutant lane's unchanged runs (random 6, registers 1, host_vs_prefix 1) alone. The route update bench is about 190 MB of C++ with coverage, most of it the bench's backdoor reads inlined at every call.
