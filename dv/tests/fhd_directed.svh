@@ -10,6 +10,7 @@
 `include "dv/tests/fhd_directed_bus.svh"
 `include "dv/tests/fhd_directed_defer.svh"
 `include "dv/tests/fhd_directed_reset.svh"
+`include "dv/tests/fhd_directed_reset_short.svh"
 
 function automatic fhd_test_base fhd_directed_create(string name);
   case (name)
@@ -63,6 +64,14 @@ function automatic fhd_test_base fhd_directed_create(string name);
     end
     "reset_pending": begin
       fhd_test_reset_pending test = new();
+      return test;
+    end
+    "reset_one_cycle": begin
+      fhd_test_reset_one_cycle test = new();
+      return test;
+    end
+    "reset_one_cycle_traffic": begin
+      fhd_test_reset_one_cycle_traffic test = new();
       return test;
     end
     default: return null;
