@@ -140,7 +140,6 @@ The first nine run in `make formal`, the rest in `make formal-long`. Each proper
 
 Each line is a failing check, a missed target, or a part not yet built.
 
-- A reset with `rst_n` low for exactly one cycle leaves STASH_HIGH at the stash count it had before the reset, while STASH_USED reads 0 and the stash itself is empty. With `rst_n` low for two or more cycles STASH_HIGH reads 0. The tests reset_one_cycle (full and reduced build) and reset_one_cycle_traffic fail on it and are listed in `dv/tests/known_issues.txt`.
 - The full-scale capacity runs used table seed 1 only. Seeds 2 and 3 ran only in the testbench's replay of the allocator, which finishes every release before the next command. The churn draws one delete and one insert at a time from the live and spare routes.
 - Allocator area: fhd_alloc is 44,557 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which a unit must be split for layout. That is the second attempt: the first merging allocator was 80,339 cells of flip-flop list heads and reserve addresses, and moving them into one register file per pool, a constant class table and narrower captured tags brought it to 44,557. The deferred-free queues, about 740 cells in each of 12 pools, are the next part to shrink. fhd_alloc has not been laid out.
 - The full-scale capacity runs above used the allocator before its register files. The register-file version is meant to hand out the same blocks in the same cycles. A trace of every bank request, grant and POOL_FREE change was identical between the two over the allocator unit bench (seed 1, 20,000 operations) and the 16 reduced-bench runs of the merge tests, which is a comparison by simulation and not a proof, and the trace module is not part of the repository.
