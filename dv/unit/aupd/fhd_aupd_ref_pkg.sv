@@ -367,7 +367,8 @@ package fhd_aupd_ref_pkg;
               listed_in[way][child] = searches;
               list_row[way].push_back(child);
               list_depth[way].push_back(list_depth[w][index] + 1);
-              list_round[way].push_back(round);
+              // List round 0's slot 1 children as of round 1, so none is read before round 3
+              list_round[way].push_back((round == 0 && s == 1) ? 1 : round);
               list_parent[way].push_back(index);
               list_slot[way].push_back(s);
             end
