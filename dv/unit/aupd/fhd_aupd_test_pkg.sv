@@ -61,8 +61,7 @@ package fhd_aupd_test_pkg;
     int unsigned moves_total;
     int unsigned moves_max;
 
-    // IPv6 placements that differ from the model fail only with +v6_placement
-    bit v6_placement;
+    // IPv6 inserts placed otherwise than the model
     int unsigned v6_differences;
 
     function new(virtual fhd_aupd_tb_if vif);
@@ -76,7 +75,6 @@ package fhd_aupd_test_pkg;
       move_inserts = 0;
       moves_total = 0;
       moves_max = 0;
-      v6_placement = $test$plusargs("v6_placement");
       v6_differences = 0;
       clear_shadow();
     endfunction
@@ -1015,10 +1013,6 @@ package fhd_aupd_test_pkg;
         errors += compare_bucket(bank_tuple(bank), bank % 2, index % ACL_ROWS);
       end
       v6_differences += (errors != 0 && model.wide(tuple)) ? 1 : 0;
-      if (errors != 0 && model.wide(tuple) && !v6_placement) begin
-        $display("  %s: IPv6 placement differs from the model, a failure with +v6_placement", what);
-        return;
-      end
       check(errors == 0, $sformatf("%s: slots as the model placed them", what));
     endfunction
 
@@ -1893,14 +1887,7 @@ package fhd_aupd_test_pkg;
         test_acl_fill(1'b0, 1, draw);
         $display("[%0d] full fills skipped, run with +fill", vif.cycle);
       end
-      if (v6_placement) begin
-        $display("  %0d IPv6 inserts placed otherwise than the model, each a failure",
-                 v6_differences);
-      end else begin
-        $display(
-            "  %0d IPv6 inserts placed otherwise than the model, failures only with +v6_placement",
-            v6_differences);
-      end
+      $display("  %0d IPv6 inserts placed otherwise than the model", v6_differences);
 
       $display("%0d passed, %0d failed", passed, failed);
     endtask
