@@ -53,11 +53,37 @@ foreach check {max min} {
 }
 
 # Clock arrival at the register clock pins, tiles apart from flip-flops
-set arrivals [dict create tile {} flop {}]
+set arrivals [dict create tile {} flop {} port {}]
+set cell_arrival [dict create]
 foreach pin [all_registers -clock_pins] {
-  set master [get_property [get_cells -of_objects \$pin] ref_name]
+  set cell [get_cells -of_objects \$pin]
+  set master [get_property \$cell ref_name]
   set group [expr {[string match fakeram* \$master] ? "tile" : "flop"}]
-  dict lappend arrivals \$group [get_property \$pin arrival_max_rise]
+  set arrival [get_property \$pin arrival_max_rise]
+  dict lappend arrivals \$group \$arrival
+  dict set cell_arrival [get_full_name \$cell] \$arrival
+}
+
+# The same at the registers that meet a port, where the top level balances the units. rst_n meets
+# every register, so it is left out here.
+set port_cells [dict create]
+foreach port [all_inputs] {
+  if {[get_name \$port] in {clk rst_n}} {
+    continue
+  }
+  foreach cell [get_fanout -from \$port -endpoints_only -only_cells -flat] {
+    dict set port_cells [get_full_name \$cell] 1
+  }
+}
+foreach port [all_outputs] {
+  foreach cell [get_fanin -to \$port -startpoints_only -only_cells -flat] {
+    dict set port_cells [get_full_name \$cell] 1
+  }
+}
+foreach name [dict keys \$port_cells] {
+  if {[dict exists \$cell_arrival \$name]} {
+    dict lappend arrivals port [dict get \$cell_arrival \$name]
+  }
 }
 dict for {group values} \$arrivals {
   if {[llength \$values] == 0} {
@@ -97,7 +123,7 @@ TCL
 }
 
 # Run each corner alone, so that every arrival and slack belongs to that corner
-declare -A value
+declare -A value spread
 for corner in WC BC; do
   libs=$wc_libs
   [ "$corner" = BC ] && libs=$bc_libs
@@ -123,6 +149,7 @@ for corner in WC BC; do
         [[ $# = 7 && $4 =~ ^[0-9]+$ && $5 =~ ^-?[0-9.]+$ && $6 =~ ^-?[0-9.]+$ && $7 =~ ^-?[0-9.]+$ ]] ||
           { fail "unparsed line: $line"; continue; }
         value[latency_$2_$3]="$5 to $7, mean $6 over $4 pins"
+        [ "$3" = port ] && spread[$2]="$5 $6 $7"
         ;;
       nets\ * | unrouted\ * | cells\ *)
         set -- $line
@@ -145,7 +172,7 @@ for corner in WC BC; do
   done < <(grep -E '^(slack|latency|nets|unrouted|cells|die|Design area) ' "$work/pnr_sta_$corner.log")
 done
 for key in WC_max WC_min BC_max BC_min nets unrouted cells area utilization die \
-  latency_WC_tile latency_WC_flop latency_BC_tile latency_BC_flop; do
+  latency_WC_tile latency_WC_flop latency_WC_port latency_BC_tile latency_BC_flop latency_BC_port; do
   [ -n "${value[$key]:-}" ] || fail "no $key figure in the timing logs"
 done
 
@@ -178,8 +205,10 @@ commit=$(cat "$work/commit.txt" 2>/dev/null || echo "not recorded")
   echo "worst hold slack BC (ps): ${value[BC_min]}"
   echo "clock arrival at the tiles WC (ps): ${value[latency_WC_tile]}"
   echo "clock arrival at the flip-flops WC (ps): ${value[latency_WC_flop]}"
+  echo "clock arrival at the registers that meet a port WC (ps): ${value[latency_WC_port]}"
   echo "clock arrival at the tiles BC (ps): ${value[latency_BC_tile]}"
   echo "clock arrival at the flip-flops BC (ps): ${value[latency_BC_flop]}"
+  echo "clock arrival at the registers that meet a port BC (ps): ${value[latency_BC_port]}"
   echo "flow runtime (s): $runtime"
   echo "peak memory of a stage (MB): $((peak / 1024))"
 } | tee "$report"
@@ -191,6 +220,14 @@ verdict=0
 for key in WC_max WC_min BC_max BC_min; do
   awk -v slack="${value[$key]}" 'BEGIN { exit !(slack < 0) }' &&
     { echo "pnr: negative slack at ${key/_/ }"; verdict=1; }
+done
+
+# Port registers within 40 ps of their mean clock arrival, the share of the inter-unit skew
+# that syn/constraints.sdc leaves to each unit
+for corner in WC BC; do
+  [ -n "${spread[$corner]:-}" ] || { echo "pnr: no registers meet a port at $corner"; verdict=1; continue; }
+  awk -v figures="${spread[$corner]}" 'BEGIN { split(figures, f, " "); exit !(f[2] - f[1] > 40 || f[3] - f[2] > 40) }' &&
+    { echo "pnr: port registers spread more than 40 ps from their mean at $corner"; verdict=1; }
 done
 [ "$verdict" = 0 ] && echo "pnr: passed" || echo "pnr: failed"
 exit $verdict

@@ -10,12 +10,13 @@ create_clock -name clk -period $clk_period $clock_port
 
 # Clock margins
 #
-# Each unit is laid out with a clock tree of its own, and the top level must balance their
-# insertion delays (the clock arrival figures of make pnr) to within unit_skew at both corners.
-# A port path runs from a register on one tree to a register on another, so the skew is charged
-# to every port delay below, on both the setup and the hold side. Jitter is held back on every
-# path for setup.
-set unit_skew 30
+# Each unit is laid out with a clock tree of its own, so a port path runs from a register on one
+# tree to a register on another. Each side of a boundary charges unit_skew to its port delays, on
+# the setup and the hold side, so the clock arrivals at the two registers of a port path may
+# differ by up to twice unit_skew (100 ps) at either corner. make pnr checks that the registers
+# that meet a port are clocked within 40 ps of the unit's mean clock arrival, which leaves the top
+# level 20 ps to balance the units' means. Jitter is held back on every path for setup.
+set unit_skew 50
 set jitter 20
 set_clock_uncertainty -setup $jitter [get_clocks clk]
 
