@@ -67,6 +67,10 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 export SKIP_CTS_REPAIR_TIMING = 0
 export SKIP_INCREMENTAL_REPAIR = 0
 
+# Raise the buffer limit of timing repair (syn/fhd_repair.tcl)
+export PRE_CTS_TCL = $(FHD_ROOT)/syn/fhd_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(FHD_ROOT)/syn/fhd_repair.tcl
+
 # Repair hold to 20 ps rather than to zero, because the last repair runs on global-route
 # parasitics and detailed routing can take a few picoseconds back
 export HOLD_SLACK_MARGIN = 20
