@@ -28,10 +28,11 @@ set_clock_uncertainty -setup $jitter [get_clocks clk]
 # and the jitter. This holds whether or not either side registers the port. The default boundary
 # is mid-cycle. A signal that passes through a unit from an input to an output without a register
 # needs an earlier boundary at that input and a later one at that output, so that the three
-# pieces add up to one period. Those ports, and only those, are listed in boundary_times by
-# design and port name patterns, as a fraction of the cycle, and a through path left at the
-# default gets no time at all and fails timing. A signal keeps its name in the wrappers at both
-# of its ends, so an entry for every design gives both ends the same boundary.
+# pieces add up to one period. Those ports are listed in boundary_times by design and port name
+# patterns, as a fraction of the cycle, and a through path left at the default gets no time at
+# all and fails timing. Both ends of a signal get the same fraction. One entry covers both where
+# the signal has the same name in the wrappers at its two ends, and each end has an entry of its
+# own, qualified by design, where the names differ.
 #
 # Every delay is counted from the clock edge at the clock pin of our own register that captures
 # the input or launches the output (its reference pin), not from the ideal clock, so the unit's
@@ -39,13 +40,229 @@ set_clock_uncertainty -setup $jitter [get_clocks clk]
 # synthesis the reference edge is the ideal clock.
 #
 # Through paths: rst_n gates the control unit's ready and valid outputs and the result valid,
-# and a bank's update request and the sweep flag reach its acknowledge without a register.
+# and a bank's update request and the sweep flag reach its acknowledge without a register. The
+# route engine parts chain several of them in one cycle. The walk's results pass the skip row
+# unit and the sequencer to the bank requests, which rupd_ports registers. A block request
+# passes the block keeper to the allocator, and its answer comes back the same way. Bank
+# acknowledges and read data pass rupd_ports and the sequencer to the walk, the skip row unit
+# and the allocator. In the ACL update engine the row store's command fields and the path
+# search's reads pass the core to the bank and stash write ports, and the stash acknowledges a
+# write at once. The trie's walk state between levels 5 and 6 has no register at either end and
+# is listed too, because level 5's count and add take longer than level 6's request decode.
+#
+# Some chains need more time than the bank port entries and the mid-cycle ports of the control and
+# result units leave them, so they fail timing whatever the other fractions: the command publish
+# of both update engines after a bank or stash acknowledge, the ACL fence to the bank, stash and
+# configuration writes, a bank acknowledge through rupd_ports to the route engine's publish and to
+# the allocator's tag reads, a bank acknowledge to the ACL row store's write_last, the ACL row
+# store's opcode to the bank requests, and the path search's move index to the host table address.
 set boundary_default 0.50
 set boundary_times {
   * rst_n           0.30
   * slot_sweep      0.25
   * *_port_req*     0.35
   * *_port_ack*     0.65
+}
+
+# Trie walk state between levels 5 and 6
+lappend boundary_times {*}{
+  fhd_trie_*_layout           stage_*                0.60
+}
+
+# Route engine parts
+lappend boundary_times {*}{
+  fhd_rupd_*_layout           above_addr*            0.35
+  fhd_rupd_*_layout           above_fields*          0.40
+  fhd_rupd_*_layout           above_level*           0.35
+  fhd_rupd_*_layout           above_valid            0.30
+  fhd_rupd_*_layout           bank_rdata*            0.64
+  fhd_rupd_*_layout           empty_unlink_base*     0.45
+  fhd_rupd_*_layout           empty_unlink_class*    0.40
+  fhd_rupd_*_layout           empty_unlink_mask*     0.40
+  fhd_rupd_*_layout           family                 0.30
+  fhd_rupd_*_layout           int_index*             0.30
+  fhd_rupd_*_layout           key*                   0.12
+  fhd_rupd_*_layout           level*                 0.10
+  fhd_rupd_*_layout           long_prefix            0.25
+  fhd_rupd_*_layout           next_hop*              0.40
+  fhd_rupd_*_layout           node_addr*             0.35
+  fhd_rupd_*_layout           node_cleared*          0.44
+  fhd_rupd_*_layout           own_ack*               0.58
+  fhd_rupd_*_layout           own_addr*              0.90
+  fhd_rupd_*_layout           own_req*               0.80
+  fhd_rupd_*_layout           own_rvalid*            0.62
+  fhd_rupd_*_layout           own_wdata*             0.85
+  fhd_rupd_*_layout           own_we*                0.70
+  fhd_rupd_*_layout           plan_block_base*       0.25
+  fhd_rupd_*_layout           plan_copy_class*       0.25
+  fhd_rupd_*_layout           plan_copy_pool*        0.19
+  fhd_rupd_*_layout           plan_defer_room        0.70
+  fhd_rupd_*_layout           plan_delete_command    0.40
+  fhd_rupd_*_layout           plan_need_mask*        0.15
+  fhd_rupd_*_layout           plan_phase*            0.14
+  fhd_rupd_*_layout           plan_publish           0.78
+  fhd_rupd_*_layout           plan_refused           0.82
+  fhd_rupd_*_layout           plan_start             0.75
+  fhd_rupd_*_layout           plan_start_room        0.39
+  fhd_rupd_*_layout           plan_unlink_base*      0.30
+  fhd_rupd_*_layout           plan_unlink_class*     0.20
+  fhd_rupd_*_layout           plan_unlink_mask*      0.13
+  fhd_rupd_*_layout           prefix_level*          0.15
+  fhd_rupd_*_layout           skip_fields*           0.18
+  fhd_rupd_*_layout           slash48                0.25
+  fhd_rupd_*_layout           split_level*           0.10
+  fhd_rupd_*_layout           survivor_above_addr*   0.35
+  fhd_rupd_*_layout           survivor_above_fields* 0.40
+  fhd_rupd_*_layout           survivor_above_level*  0.35
+  fhd_rupd_*_layout           survivor_above_valid   0.30
+  fhd_rupd_*_layout           survivor_addr*         0.35
+  fhd_rupd_*_layout           survivor_cleared*      0.39
+  fhd_rupd_*_layout           survivor_level*        0.13
+  fhd_rupd_*_layout           survivor_rank*         0.30
+  fhd_rupd_*_layout           vrf*                   0.30
+  fhd_rupd_ports_layout       node_port_rdata*       0.45
+  fhd_rupd_ports_layout       node_port_rvalid*      0.40
+  fhd_rupd_seq_layout         skip_ack               0.81
+  fhd_rupd_seq_layout         skip_addr*             0.69
+  fhd_rupd_seq_layout         skip_bad_row           0.55
+  fhd_rupd_seq_layout         skip_bank*             0.44
+  fhd_rupd_seq_layout         skip_mode*             0.10
+  fhd_rupd_seq_layout         skip_need_mask*        0.60
+  fhd_rupd_seq_layout         skip_publish_addr*     0.60
+  fhd_rupd_seq_layout         skip_publish_level*    0.60
+  fhd_rupd_seq_layout         skip_publish_word*     0.82
+  fhd_rupd_seq_layout         skip_rdata*            0.86
+  fhd_rupd_seq_layout         skip_rvalid            0.82
+  fhd_rupd_seq_layout         skip_unlink_base*      0.70
+  fhd_rupd_seq_layout         skip_unlink_class*     0.60
+  fhd_rupd_seq_layout         skip_unlink_mask*      0.60
+  fhd_rupd_seq_layout         skip_wdata*            0.60
+  fhd_rupd_seq_layout         skip_we                0.45
+  fhd_rupd_seq_layout         walk_ack               0.85
+  fhd_rupd_seq_layout         walk_bank*             0.26
+  fhd_rupd_seq_layout         walk_rdata*            0.85
+  fhd_rupd_seq_layout         walk_rvalid            0.80
+  fhd_rupd_seq_layout         walk_start             0.75
+  fhd_rupd_skip_layout        acc_ack                0.81
+  fhd_rupd_skip_layout        acc_addr*              0.69
+  fhd_rupd_skip_layout        acc_bank*              0.44
+  fhd_rupd_skip_layout        acc_rdata*             0.86
+  fhd_rupd_skip_layout        acc_rvalid             0.82
+  fhd_rupd_skip_layout        acc_wdata*             0.60
+  fhd_rupd_skip_layout        acc_we                 0.45
+  fhd_rupd_skip_layout        bad_row                0.55
+  fhd_rupd_skip_layout        block_base*            0.25
+  fhd_rupd_skip_layout        mode*                  0.10
+  fhd_rupd_skip_layout        need_mask*             0.60
+  fhd_rupd_skip_layout        publish_addr*          0.60
+  fhd_rupd_skip_layout        publish_level*         0.60
+  fhd_rupd_skip_layout        publish_word*          0.82
+  fhd_rupd_skip_layout        unlink_base*           0.70
+  fhd_rupd_skip_layout        unlink_class*          0.60
+  fhd_rupd_skip_layout        unlink_mask*           0.60
+  fhd_rupd_walk_layout        acc_ack                0.85
+  fhd_rupd_walk_layout        acc_bank*              0.26
+  fhd_rupd_walk_layout        acc_rdata*             0.85
+  fhd_rupd_walk_layout        acc_rvalid             0.80
+  fhd_rupd_walk_layout        start                  0.75
+  fhd_trie_head_layout        node_port_rdata*       0.45
+  fhd_trie_head_layout        node_port_rvalid*      0.40
+  fhd_trie_tail_layout        node_port_rdata*       0.45
+  fhd_trie_tail_layout        node_port_rvalid*      0.40
+}
+
+# Allocator requests and pool links
+lappend boundary_times {*}{
+  fhd_alloc_layout            alloc_ack              0.67
+  fhd_alloc_layout            alloc_base*            0.55
+  fhd_alloc_layout            alloc_from_reserve     0.70
+  fhd_alloc_layout            alloc_grant_base*      0.70
+  fhd_alloc_layout            alloc_granted          0.65
+  fhd_alloc_layout            alloc_hold*            0.45
+  fhd_alloc_layout            alloc_op*              0.34
+  fhd_alloc_layout            alloc_pool*            0.39
+  fhd_alloc_layout            alloc_publish          0.88
+  fhd_alloc_layout            alloc_req              0.38
+  fhd_alloc_layout            alloc_size_class*      0.46
+  fhd_alloc_layout            alloc_start_room       0.28
+  fhd_alloc_layout            alloc_use_reserve      0.60
+  fhd_alloc_layout            mem_ack*               0.69
+  fhd_alloc_layout            mem_rdata*             0.65
+  fhd_alloc_layout            mem_rvalid*            0.65
+  fhd_rupd_blocks_layout      alloc_ack              0.67
+  fhd_rupd_blocks_layout      alloc_base*            0.55
+  fhd_rupd_blocks_layout      alloc_from_reserve     0.70
+  fhd_rupd_blocks_layout      alloc_grant_base*      0.70
+  fhd_rupd_blocks_layout      alloc_granted          0.65
+  fhd_rupd_blocks_layout      alloc_hold*            0.45
+  fhd_rupd_blocks_layout      alloc_op*              0.34
+  fhd_rupd_blocks_layout      alloc_pool*            0.39
+  fhd_rupd_blocks_layout      alloc_publish          0.88
+  fhd_rupd_blocks_layout      alloc_req              0.38
+  fhd_rupd_blocks_layout      alloc_size_class*      0.46
+  fhd_rupd_blocks_layout      alloc_start_room       0.28
+  fhd_rupd_blocks_layout      alloc_use_reserve      0.60
+  fhd_rupd_ports_layout       link_ack*              0.69
+  fhd_rupd_ports_layout       link_rdata*            0.65
+  fhd_rupd_ports_layout       link_rvalid*           0.65
+}
+
+# ACL update engine parts and the stash write port
+lappend boundary_times {*}{
+  fhd_acl_lookup_layout       acl_port_addr*         0.70
+  fhd_acl_lookup_layout       acl_port_wdata*        0.60
+  fhd_acl_stash_layout        stash_wr_ack           0.74
+  fhd_acl_stash_layout        stash_wr_entry*        0.70
+  fhd_acl_stash_layout        stash_wr_index*        0.60
+  fhd_acl_stash_layout        stash_wr_req           0.61
+  fhd_aupd_*_layout           acl_bucket*            0.45
+  fhd_aupd_*_layout           acl_target*            0.18
+  fhd_aupd_*_layout           acl_write_rows*        0.35
+  fhd_aupd_*_layout           cmd_enable             0.25
+  fhd_aupd_*_layout           cmd_family*            0.30
+  fhd_aupd_*_layout           cmd_mask*              0.30
+  fhd_aupd_*_layout           {cmd_range\[*}         0.30
+  fhd_aupd_*_layout           cmd_range_index*       0.30
+  fhd_aupd_*_layout           cmd_tuple*             0.30
+  fhd_aupd_*_layout           host_bucket*           0.30
+  fhd_aupd_*_layout           host_write_row*        0.30
+  fhd_aupd_*_layout           mask_bad               0.70
+  fhd_aupd_*_layout           mask_busy              0.75
+  fhd_aupd_*_layout           move_index*            0.44
+  fhd_aupd_*_layout           op*                    0.25
+  fhd_aupd_*_layout           path_next              0.86
+  fhd_aupd_*_layout           refill_found*          0.45
+  fhd_aupd_*_layout           refill_here            0.65
+  fhd_aupd_*_layout           refill_select*         0.40
+  fhd_aupd_*_layout           rule_family_bad        0.75
+  fhd_aupd_*_layout           slot_free              0.40
+  fhd_aupd_*_layout           stash_clear            0.45
+  fhd_aupd_*_layout           stash_index*           0.40
+  fhd_aupd_*_layout           {tuple\[*}             0.30
+  fhd_aupd_*_layout           wide                   0.30
+  fhd_aupd_*_layout           write_last             0.78
+  fhd_aupd_core_layout        acl_port_addr*         0.70
+  fhd_aupd_core_layout        acl_port_wdata*        0.60
+  fhd_aupd_core_layout        found                  0.45
+  fhd_aupd_core_layout        search_read_index*     0.38
+  fhd_aupd_core_layout        search_read_req*       0.15
+  fhd_aupd_core_layout        search_start           0.65
+  fhd_aupd_core_layout        stash_wr_ack           0.74
+  fhd_aupd_core_layout        stash_wr_entry*        0.70
+  fhd_aupd_core_layout        stash_wr_index*        0.60
+  fhd_aupd_core_layout        stash_wr_req           0.61
+  fhd_aupd_path_layout        acl_ack*               0.65
+  fhd_aupd_path_layout        acl_addr*              0.70
+  fhd_aupd_path_layout        acl_wdata*             0.60
+  fhd_aupd_path_layout        host                   0.25
+  fhd_aupd_path_layout        host_ack*              0.65
+  fhd_aupd_path_layout        read_index*            0.38
+  fhd_aupd_path_layout        read_req*              0.15
+  fhd_aupd_path_layout        start                  0.65
+  fhd_aupd_rows_layout        found                  0.45
+  fhd_aupd_rows_layout        stash_rule*            0.70
+  fhd_aupd_stash_scan_layout  bucket*                0.45
+  fhd_aupd_stash_scan_layout  entry_rule*            0.70
 }
 
 # Wire between two units: 60 ps on each side of the boundary
