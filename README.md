@@ -85,14 +85,14 @@ The figures below were measured in this repository's own runs. Each names the ma
 
 ### Synthesis
 
-The unit part figures were measured on the RTL and `syn/constraints.sdc` of commit b7667b7. Slack in parentheses is the worst setup slack at the slow corner, on data pins before placement.
+The unit parts were synthesized by `make pnr-synth` from the RTL of commit b7667b7, which differs from this tree's only in the stash scan's reset of its sampled flags (part aupd_stash_scan). Their slacks were then timed by OpenSTA on those netlists with this tree's `syn/constraints.sdc`, as `scripts/synth_report.sh` times them. Slack in parentheses is the worst setup slack at the slow corner, on data pins before placement.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Trie parts at reduced size | under 40,000 cells each, 360 MHz | trie_head 24,918 cells with 12 memory tiles (+300 ps), trie_tail 22,429 with 10 tiles (+426 ps) | `make pnr-synth FHD_UNIT=trie_head` and likewise |
-| Allocator at reduced size | under 40,000 cells, 360 MHz | 44,557 cells with 11 register file macros (80,286 before its register files), worst setup slack +50 ps, total negative slack 0 | `make pnr-synth FHD_UNIT=alloc` |
-| Route update engine parts at reduced size | under 40,000 cells each, 360 MHz | rupd_seq 32,117 (-799 ps), rupd_walk 10,095 (+43 ps), rupd_skip 8,464 (+11 ps), rupd_ports 17,089 (-494 ps), rupd_blocks 3,973 (+21 ps). The negative slacks are chains from a bank acknowledge to the command publish and to the allocator, which `syn/constraints.sdc` names. The whole engine through `syn/fhd_rupd_layout.sv` does not synthesize at this RTL, because Yosys finds two drivers on every bit of `mem_ack`, `mem_rvalid` and `mem_rdata` (the allocator interface port of `u_blocks` and the link outputs of `u_ports`) | `make pnr-synth FHD_UNIT=rupd_seq` and likewise |
-| ACL and ACL update parts at reduced size | under 40,000 cells each, 360 MHz | acl_lookup 17,869 (+388 ps), acl_stash 32,167 (+45 ps), aupd_rows 39,629 (+55 ps), aupd_path 31,775 (+45 ps), aupd_core 13,124 (-1,083 ps), aupd_stash_scan 4,436 (+309 ps). The negative slack of aupd_core is in chains from the fence, a bank acknowledge and the stash acknowledge to the command publish and the bank requests, which `syn/constraints.sdc` names | `make pnr-synth FHD_UNIT=acl_lookup` and likewise |
+| Trie parts at reduced size | under 40,000 cells each, 360 MHz | trie_head 24,918 cells with 12 memory tiles (+280 ps), trie_tail 22,429 with 10 tiles (+386 ps) | `make pnr-synth FHD_UNIT=trie_head` and likewise |
+| Allocator at reduced size | under 40,000 cells, 360 MHz | 44,557 cells with 11 register file macros (80,286 before its register files), worst setup slack +11 ps, total negative slack 0 | `make pnr-synth FHD_UNIT=alloc` |
+| Route update engine parts at reduced size | under 40,000 cells each, 360 MHz | rupd_seq 32,117 (-839 ps), rupd_walk 10,095 (+23 ps), rupd_skip 8,464 (-29 ps), rupd_ports 17,089 (-534 ps), rupd_blocks 3,973 (-19 ps). The negative slacks of rupd_seq and rupd_ports are chains from a bank acknowledge to the command publish and to the allocator, which `syn/constraints.sdc` names, and those of rupd_skip and rupd_blocks are port paths that lost their margin to the 50 ps skew charge. The whole engine through `syn/fhd_rupd_layout.sv` does not synthesize at this RTL, because Yosys finds two drivers on every bit of `mem_ack`, `mem_rvalid` and `mem_rdata` (the allocator interface port of `u_blocks` and the link outputs of `u_ports`) | `make pnr-synth FHD_UNIT=rupd_seq` and likewise |
+| ACL and ACL update parts at reduced size | under 40,000 cells each, 360 MHz | acl_lookup 17,869 (+348 ps), acl_stash 32,167 (+5 ps), aupd_rows 39,629 (+35 ps), aupd_path 31,775 (+25 ps), aupd_core 13,124 (-1,123 ps), aupd_stash_scan 4,436 (+269 ps). The negative slack of aupd_core is in chains from the fence, a bank acknowledge and the stash acknowledge to the command publish and the bank requests, which `syn/constraints.sdc` names | `make pnr-synth FHD_UNIT=acl_lookup` and likewise |
 | Whole reduced-size build | 360 MHz | 343,207 cells with 40 macros, worst setup slack +1,140 ps, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make pnr-synth` |
 | Whole full-size build | 360 MHz | 800,796 cells with 619 macros, worst setup slack +1,133 ps, 2 h 1 min and 3.0 GB, on the same earlier RTL | `make synth` |
 
