@@ -57,6 +57,8 @@ set_clock_uncertainty -setup $jitter [get_clocks clk]
 # configuration writes, a bank acknowledge through rupd_ports to the route engine's publish and to
 # the allocator's tag reads, a bank acknowledge to the ACL row store's write_last, the ACL row
 # store's opcode to the bank requests, and the path search's move index to the host table address.
+# With 50 ps of skew charged at every crossing, the skip row unit's bank select and the block
+# keeper's publish to the allocator fail by under 30 ps too.
 set boundary_default 0.50
 set boundary_times {
   * rst_n           0.30
