@@ -96,6 +96,8 @@ export PLACE_DENSITY = 0.55
 # core with its halo, so the halo is the platform's 2 um, which the 168 um columns fit.
 ifeq ($(FHD_UNIT),res)
 export MACRO_PLACE_HALO = 2 2
+# Detailed routing took the last 20 ps of hold margin back at the fast corner here
+export HOLD_SLACK_MARGIN = 30
 # Two host ways of four 256x256 tiles and the 2048x39 result tile in one row of columns, with
 # three 16.2 um channels, a 10.8 um band of rows across the middle and 11 um of rows above the
 # macros
