@@ -77,11 +77,11 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Full rated table in prefix order, 327,680 routes | no refusal | no refusal: 262,144 IPv4 and 65,536 IPv6 routes stored, words in use equal to the canonical trie in all 12 pools, 2,000 spot lookups checked against the model, 7,129,877 checks passed. Bulk load without lookup traffic, mean 205.7 and max 874 execution cycles per command, 11,956 s of simulation | `make capacity` (capacity_full) |
 | Random-order load of 90 percent of the rated table, 294,912 inserts | no refusal | no refusal: 235,930 IPv4 and 58,982 IPv6 routes stored, words in use equal to the canonical trie in all 12 pools, 2,000 spot lookups checked against the model. Without lookup traffic, mean 203.0 and max 859 execution cycles per command | `make capacity` (capacity_churn) |
 | Churn after that load, 32,768 delete and insert pairs at full lookup load | no refusal | no refusal: 65,536 commands while 13,217,010 lookups were accepted in as many ready cycles, update time mean 242.0 and max 842 cycles (inserts that split a skip row mean 125.3, max 184; deletes that merged a chain mean 100.8, max 149), words in use equal to the canonical trie in all 12 pools, 2,000 lookups checked against the model after it, 7,982,170 checks in the whole run, 13,915 s of simulation | `make capacity` (capacity_churn) |
-| Line and branch coverage of the RTL | 90% each | line 96.4% (623 of 646), branch 97.4% (853 of 876), every cover point bin hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | line 96.4% (624 of 647), branch 97.4% (855 of 878), every cover point bin hit, in the clean-clone run below | `make coverage` |
 | Formal proofs | | 9 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 and 2 covers; 13 jobs outside CI (see below) | `make formal` |
 | RTL mutants | every row killed or waived, at most two waived | 38 rows: 37 killed, and m41 waived as an equivalent fault (see the known issues), in the clean-clone run below | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught when last run, not rerun on the current RTL | `make planted` |
-| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 61 min 48 s on a machine shared with two full-scale capacity simulations at raised priority and a layout run: lint 76 s, elab 345 s (two Yosys processes), formal 315 s (9 jobs), the route update bench build 2,133 s, test 2,562 s (82 runs on the coverage builds, 0 failed), the coverage report 7 s and mutants 3,708 s (38 rows). No run on an idle machine exists for this arrangement | `bash .ci/run` |
+| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 24 min 21 s on commit c1e0cd9, on a machine shared with two unit layouts: lint 150 s, elab 312 s (two Yosys processes), formal 266 s (9 jobs), the route update bench build 528 s, test 1,458 s (86 runs on the coverage builds, 85 passed and unit_aupd_occupancy failed as a listed known issue), the coverage report 3 s and mutants 1,314 s (38 rows) | `bash .ci/run` |
 
 ### Synthesis
 
@@ -102,14 +102,16 @@ The slack figures of `make synth` and `make pnr-synth` leave out every path from
 
 Each unit is laid out at the reduced size through its flat-port wrapper, at 360 MHz, from the one `syn/config.mk` and `syn/constraints.sdc`. Tiles and flip-flops share one clock tree. Cells are counted after synthesis.
 
-| Unit | Cells (tiles) | Die (um) | Unrouted nets | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | Run | Target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| fhd_res | 8,797 (9) | 206 x 194 | 0 of 15,328 | 0 | +573.2 / +860.3 | +30.7 / +5.1 | 8,227 s, 8.6 GB | `make pnr FHD_UNIT=res` |
-| fhd_ctl | 15,910 (0) | 81 x 81 | 0 of 16,471 | 0 | +805.2 / +933.4 | +59.7 / +38.7 | 4,684 s, 6.6 GB | `make pnr FHD_UNIT=ctl` |
-| fhd_key | 16,302 (1) | 70 x 184 | 0 of 18,538 | 0 | +882.2 / +1,007.0 | +34.3 / +23.0 | 4,799 s, 8.0 GB | `make pnr FHD_UNIT=key` |
-| acl_lookup | 17,869 (8) | 180 x 194 | | | | failed in clock tree synthesis: hold repair stopped at its limit after 5,583 buffers, worst hold -223.1 ps (total -13,527 ps) at the rule ID alignment registers | 24 min, 0.9 GB | `make pnr FHD_UNIT=acl_lookup` |
+Every port is timed against a boundary time within the cycle that the units at both of its ends share: mid-cycle, or the fraction that `syn/constraints.sdc` lists for a signal that passes through a unit without a register. Each side also allows 60 ps of wire between the units and charges 50 ps of clock skew, on the setup and the hold side, and every path holds back 20 ps of jitter for setup. A path from a register in one unit through both units' logic to a register in the other is therefore timed against one period. `make pnr` fails a unit whose registers that meet a port are clocked more than 40 ps from their mean, so the clock arrivals at the two registers of a port path stay within the 100 ps that the two skew charges allow when the top level balances the units' mean arrivals below to within 20 ps at both corners.
 
-The other parts (trie_head, trie_tail, acl_stash, the four fhd_aupd parts, the five fhd_rupd parts and fhd_alloc) have wrappers but no finished layout (see the known issues). trie_head was in detailed routing when this table was written: 4,624 violations after the router's first pass and 5,101 at 40 percent of its second, with 12.8 GB in use.
+| Unit | Cells (tiles) | Die (um) | Unrouted nets | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | Clock arrival at the port registers, WC / BC (ps) | Run | Target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+RES_ROW
+| fhd_ctl | 15,910 (0) | 81 x 81 | 0 of 19,089 | 0 | +12.7 / +175.5 | +62.0 / +13.4 | 179.4 to 200.6, mean 188.8 / 107.5 to 122.5, mean 114.6 | 1,199 s, 6.7 GB, commit 962055c | `make pnr FHD_UNIT=ctl` |
+| fhd_key | 16,302 (1) | 70 x 184 | 0 of 23,161 | 0 | +270.1 / +439.1 | +74.2 / +15.3 | 204.3 to 256.5, mean 225.5 / 126.0 to 174.1, mean 146.6 | 1,909 s, 8.3 GB, commit 185610d | `make pnr FHD_UNIT=key` |
+| acl_lookup | 17,869 (8) | 180 x 194 | | | | failed in clock tree synthesis under earlier port budgets (833 ps outside the unit, no skew): hold repair stopped at its limit after 5,583 buffers, worst hold -223.1 ps (total -13,527 ps) at the rule ID alignment registers | | 24 min, 0.9 GB | `make pnr FHD_UNIT=acl_lookup` |
+
+The `syn/constraints.sdc` of the commits named differs from this tree's only in comments and in boundary entries that match no port of these three units, and their RTL of these units is this tree's. Commit 962055c lacks the raised buffer limit of timing repair (`syn/fhd_repair.tcl`), which the control unit's run did not reach (2,331 buffers in hold repair). The clock arrival figures are the insertion delays of each unit's own tree, from its clock pin to the register clock pins, which an integrator balances. The other parts (trie_head, trie_tail, acl_stash, the four fhd_aupd parts, the five fhd_rupd parts and fhd_alloc) have wrappers but no finished layout (see the known issues).
 
 ### Formal jobs
 
