@@ -106,12 +106,12 @@ Every port is timed against a boundary time within the cycle that the units at b
 
 | Unit | Cells (tiles) | Die (um) | Unrouted nets | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | Clock arrival at the port registers, WC / BC (ps) | Run | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-RES_ROW
+| fhd_res | 8,797 (9) | 206 x 194 | 0 of 20,810 | 0 | +13.3 / +172.8 | +41.7 / +6.2 | 257.7 to 335.0, mean 299.7 / 168.0 to 226.5, mean 194.3 | 1,874 s, 9.3 GB, commit 843fdbb | `make pnr FHD_UNIT=res`: failed, because the port registers reach 42.0 ps before their mean at the slow corner, over the 40 ps allowed |
 | fhd_ctl | 15,910 (0) | 81 x 81 | 0 of 19,089 | 0 | +12.7 / +175.5 | +62.0 / +13.4 | 179.4 to 200.6, mean 188.8 / 107.5 to 122.5, mean 114.6 | 1,199 s, 6.7 GB, commit 962055c | `make pnr FHD_UNIT=ctl` |
 | fhd_key | 16,302 (1) | 70 x 184 | 0 of 23,161 | 0 | +270.1 / +439.1 | +74.2 / +15.3 | 204.3 to 256.5, mean 225.5 / 126.0 to 174.1, mean 146.6 | 1,909 s, 8.3 GB, commit 185610d | `make pnr FHD_UNIT=key` |
 | acl_lookup | 17,869 (8) | 180 x 194 | | | | failed in clock tree synthesis under earlier port budgets (833 ps outside the unit, no skew): hold repair stopped at its limit after 5,583 buffers, worst hold -223.1 ps (total -13,527 ps) at the rule ID alignment registers | | 24 min, 0.9 GB | `make pnr FHD_UNIT=acl_lookup` |
 
-The `syn/constraints.sdc` of the commits named differs from this tree's only in comments and in boundary entries that match no port of these three units, and their RTL of these units is this tree's. Commit 962055c lacks the raised buffer limit of timing repair (`syn/fhd_repair.tcl`), which the control unit's run did not reach (2,331 buffers in hold repair). The clock arrival figures are the insertion delays of each unit's own tree, from its clock pin to the register clock pins, which an integrator balances. The other parts (trie_head, trie_tail, acl_stash, the four fhd_aupd parts, the five fhd_rupd parts and fhd_alloc) have wrappers but no finished layout (see the known issues).
+The `syn/constraints.sdc` of the commits named differs from this tree's only in comments and in boundary entries that match no port of these three units, and their RTL of these units is this tree's. fhd_res is the third attempt under these constraints: the first stopped in clock tree synthesis at the tool's buffer limit for hold repair, and the second (commit 185610d, before its hold margin of 30 ps) ended with hold -0.06 ps at the fast corner and its port registers 41.9 ps before their mean at the slow corner. Commit 962055c lacks the raised buffer limit of timing repair (`syn/fhd_repair.tcl`), which the control unit's run did not reach (2,331 buffers in hold repair). The clock arrival figures are the insertion delays of each unit's own tree, from its clock pin to the register clock pins, which an integrator balances. The other parts (trie_head, trie_tail, acl_stash, the four fhd_aupd parts, the five fhd_rupd parts and fhd_alloc) have wrappers but no finished layout (see the known issues).
 
 ### Formal jobs
 
@@ -151,7 +151,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Allocator area: fhd_alloc is 44,557 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which a unit must be split for layout. That is the second attempt: the first merging allocator was 80,339 cells of flip-flop list heads and reserve addresses, and moving them into one register file per pool, a constant class table and narrower captured tags brought it to 44,557. The deferred-free queues, about 740 cells in each of 12 pools, are the next part to shrink. fhd_alloc has not been laid out.
 - The full-scale capacity runs above used the allocator before its register files. The register-file version is meant to hand out the same blocks in the same cycles. A trace of every bank request, grant and POOL_FREE change was identical between the two over the allocator unit bench (seed 1, 20,000 operations) and the 16 reduced-bench runs of the merge tests, which is a comparison by simulation and not a proof, and the trace module is not part of the repository.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
-- Layout: fhd_res, fhd_ctl and fhd_key lay out clean at both corners under the port budgets and skew charge of `syn/constraints.sdc`. The first attempt at acl_lookup, under earlier port budgets that gave every port 833 ps outside the unit and no skew, failed in clock tree synthesis, where hold repair reached its buffer limit with the rule ID alignment registers still 223 ps short of hold. Its cause (the clock of the eight tiles against that of the registers they feed) has not been looked into. Not laid out yet: the two halves of fhd_trie (`trie_head`, `trie_tail`), the stash part of fhd_acl (`acl_stash`), the four parts of fhd_aupd (`aupd_rows`, `aupd_path`, `aupd_core`, `aupd_stash_scan`), the five parts of fhd_rupd and fhd_alloc. Each unit takes about 50 to 80 minutes and 9 to 11 GB here. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers repeat wiring from their units; they were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch), and that comparison is not in CI.
+- Layout: fhd_ctl and fhd_key lay out clean at both corners under the port budgets and skew charge of `syn/constraints.sdc`. fhd_res misses after three attempts: its best layout routes every net with no DRC violation and no negative slack at either corner (+13.3 ps setup at the slow corner, +6.2 ps hold at the fast corner), but its port registers are clocked from 257.7 to 335.0 ps at the slow corner, 42.0 ps before their mean of 299.7 ps, over the 40 ps that the skew charge leaves each unit. Its clock tree spreads the registers beside the nine tiles further than the other units' trees, and no setting of the tree was tried to narrow it. The first attempt at acl_lookup, under earlier port budgets that gave every port 833 ps outside the unit and no skew, failed in clock tree synthesis, where hold repair reached its buffer limit with the rule ID alignment registers still 223 ps short of hold. Its cause (the clock of the eight tiles against that of the registers they feed) has not been looked into. Not laid out yet: the two halves of fhd_trie (`trie_head`, `trie_tail`), the stash part of fhd_acl (`acl_stash`), the four parts of fhd_aupd (`aupd_rows`, `aupd_path`, `aupd_core`, `aupd_stash_scan`), the five parts of fhd_rupd and fhd_alloc. Each unit takes about 50 to 80 minutes and 9 to 11 GB here. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers repeat wiring from their units; they were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch), and that comparison is not in CI.
 - Port budgets not met before placement: under `syn/constraints.sdc`, aupd_core (-1,123 ps), rupd_seq (-839 ps), rupd_ports (-534 ps), rupd_skip (-29 ps) and rupd_blocks (-19 ps) have negative slack (see Synthesis). The chains that the constraints' comment lists (a bank or stash acknowledge to an update engine's command publish, the ACL fence to the bank and stash writes, a bank acknowledge through rupd_ports to the allocator) cross up to four unit boundaries without a register, and the wire, skew and jitter allowances of the crossings alone leave them less than one period. They need a register in the RTL, and no layout of those parts can pass until then. The whole reduced and full-size builds time these paths as one piece, but neither has been synthesized since the route engine was split.
 - Many ports of aupd_core (5,659 of 8,088), rupd_ports (8,090 of 15,706) and fhd_alloc (3,419 of 4,504) meet no live register inside their part, so their delays are counted from the fallback reference register, whose clock arrival after clock tree synthesis need not match that of the registers at the ends of their paths. No layout of those parts exists yet.
 - `syn/fhd_rupd_layout.sv`, the whole route engine behind flat ports, does not synthesize in `make pnr-synth` (hierarchical synthesis), which finds two drivers on every bit of `mem_ack`, `mem_rvalid` and `mem_rdata` (the allocator interface port of `u_blocks` and the link outputs of `u_ports`). A flattened elaboration of the same wrapper with `syn/elab.tcl` finds no multiply driven net, and `make elab` of fhd_top passes. Whether the whole-block synthesis meets the same error has not been checked.
