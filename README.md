@@ -151,7 +151,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Allocator area: fhd_alloc is 44,557 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which a unit must be split for layout. That is the second attempt: the first merging allocator was 80,339 cells of flip-flop list heads and reserve addresses, and moving them into one register file per pool, a constant class table and narrower captured tags brought it to 44,557. The deferred-free queues, about 740 cells in each of 12 pools, are the next part to shrink. fhd_alloc has not been laid out.
 - The full-scale capacity runs above used the allocator before its register files. The register-file version is meant to hand out the same blocks in the same cycles. A trace of every bank request, grant and POOL_FREE change was identical between the two over the allocator unit bench (seed 1, 20,000 operations) and the 16 reduced-bench runs of the merge tests, which is a comparison by simulation and not a proof, and the trace module is not part of the repository.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
-- Layout: fhd_ctl and fhd_key lay out clean at both corners under the port budgets and skew charge of `syn/constraints.sdc`. fhd_res misses after three attempts: its best layout routes every net with no DRC violation and no negative slack at either corner (+13.3 ps setup at the slow corner, +6.2 ps hold at the fast corner), but its port registers are clocked from 257.7 to 335.0 ps at the slow corner, 42.0 ps before their mean of 299.7 ps, over the 40 ps that the skew charge leaves each unit. Its clock tree spreads the registers beside the nine tiles further than the other units' trees, and no setting of the tree was tried to narrow it. The first attempt at acl_lookup, under earlier port budgets that gave every port 833 ps outside the unit and no skew, failed in clock tree synthesis, where hold repair reached its buffer limit with the rule ID alignment registers still 223 ps short of hold. Its cause (the clock of the eight tiles against that of the registers they feed) has not been looked into. Not laid out yet: the two halves of fhd_trie (`trie_head`, `trie_tail`), the stash part of fhd_acl (`acl_stash`), the four parts of fhd_aupd (`aupd_rows`, `aupd_path`, `aupd_core`, `aupd_stash_scan`), the five parts of fhd_rupd and fhd_alloc. Each unit takes about 50 to 80 minutes and 9 to 11 GB here. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers repeat wiring from their units; they were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch), and that comparison is not in CI.
+- Layout: fhd_ctl and fhd_key lay out clean at both corners under the port budgets and skew charge of `syn/constraints.sdc`. fhd_res misses after three attempts: its best layout routes every net with no DRC violation and no negative slack at either corner (+13.3 ps setup at the slow corner, +6.2 ps hold at the fast corner), but its port registers are clocked from 257.7 to 335.0 ps at the slow corner, 42.0 ps before their mean of 299.7 ps, over the 40 ps that the skew charge leaves each unit. Its tree spreads the port registers over 77 ps at the slow corner, against 52 ps in fhd_key and 21 ps in fhd_ctl, and no clock tree setting was tried to narrow it. The first attempt at acl_lookup, under earlier port budgets that gave every port 833 ps outside the unit and no skew, failed in clock tree synthesis, where hold repair reached its buffer limit with the rule ID alignment registers still 223 ps short of hold. Its cause (the clock of the eight tiles against that of the registers they feed) has not been looked into. Not laid out yet: the two halves of fhd_trie (`trie_head`, `trie_tail`), the stash part of fhd_acl (`acl_stash`), the four parts of fhd_aupd (`aupd_rows`, `aupd_path`, `aupd_core`, `aupd_stash_scan`), the five parts of fhd_rupd and fhd_alloc. Each unit takes about 50 to 80 minutes and 9 to 11 GB here. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers repeat wiring from their units; they were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch), and that comparison is not in CI.
 - Port budgets not met before placement: under `syn/constraints.sdc`, aupd_core (-1,123 ps), rupd_seq (-839 ps), rupd_ports (-534 ps), rupd_skip (-29 ps) and rupd_blocks (-19 ps) have negative slack (see Synthesis). The chains that the constraints' comment lists (a bank or stash acknowledge to an update engine's command publish, the ACL fence to the bank and stash writes, a bank acknowledge through rupd_ports to the allocator) cross up to four unit boundaries without a register, and the wire, skew and jitter allowances of the crossings alone leave them less than one period. They need a register in the RTL, and no layout of those parts can pass until then. The whole reduced and full-size builds time these paths as one piece, but neither has been synthesized since the route engine was split.
 - Many ports of aupd_core (5,659 of 8,088), rupd_ports (8,090 of 15,706) and fhd_alloc (3,419 of 4,504) meet no live register inside their part, so their delays are counted from the fallback reference register, whose clock arrival after clock tree synthesis need not match that of the registers at the ends of their paths. No layout of those parts exists yet.
 - `syn/fhd_rupd_layout.sv`, the whole route engine behind flat ports, does not synthesize in `make pnr-synth` (hierarchical synthesis), which finds two drivers on every bit of `mem_ack`, `mem_rvalid` and `mem_rdata` (the allocator interface port of `u_blocks` and the link outputs of `u_ports`). A flattened elaboration of the same wrapper with `syn/elab.tcl` finds no multiply driven net, and `make elab` of fhd_top passes. Whether the whole-block synthesis meets the same error has not been checked.
