@@ -1,8 +1,12 @@
+# Unbounded proof by k-induction over sby's default of 20 steps, with the completion sink and
+# the engines' latency free. Progress is asserted only while the sink and the engines have been
+# fair, so fairness constrains no other property.
+
 [options]
 mode prove
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FHD_REDUCED fhd_pkg.sv fhd_slot_if.sv fhd_cmd_if.sv fhd_stat_if.sv fhd_ctl_slot.sv fhd_ctl_cmdbuf.sv fhd_ctl_decode.sv fhd_ctl_disp.sv fhd_ctl_cplq.sv fhd_ctl_regs.sv fhd_ctl.sv fhd_ctl_formal.sv --top fhd_ctl_formal

@@ -78,7 +78,7 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Random-order load of 90 percent of the rated table, 294,912 inserts | no refusal | no refusal: 235,930 IPv4 and 58,982 IPv6 routes stored, words in use equal to the canonical trie in all 12 pools, 2,000 spot lookups checked against the model. Without lookup traffic, mean 203.0 and max 859 execution cycles per command | `make capacity` (capacity_churn) |
 | Churn after that load, 32,768 delete and insert pairs at full lookup load | no refusal | no refusal: 65,536 commands while 13,217,010 lookups were accepted in as many ready cycles, update time mean 242.0 and max 842 cycles (inserts that split a skip row mean 125.3, max 184; deletes that merged a chain mean 100.8, max 149), words in use equal to the canonical trie in all 12 pools, 2,000 lookups checked against the model after it, 7,982,170 checks in the whole run, 13,915 s of simulation | `make capacity` (capacity_churn) |
 | Line and branch coverage of the RTL | 90% each | line 96.4% (623 of 646), branch 97.4% (853 of 876), every cover point bin hit | `make coverage` |
-| Formal proofs | | 9 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 and 2 covers; 13 jobs outside CI (see below) | `make formal` |
+| Formal proofs | | 10 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 and 3 covers; 13 jobs outside CI (see below) | `make formal` |
 | RTL mutants | every row killed or waived, at most two waived | 38 rows: 37 killed, and m41 waived as an equivalent fault (see the known issues), in the clean-clone run below | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught when last run, not rerun on the current RTL | `make planted` |
 | CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 61 min 48 s on a machine shared with two full-scale capacity simulations at raised priority and a layout run: lint 76 s, elab 345 s (two Yosys processes), formal 315 s (9 jobs), the route update bench build 2,133 s, test 2,562 s (82 runs on the coverage builds, 0 failed), the coverage report 7 s and mutants 3,708 s (38 rows). No run on an idle machine exists for this arrangement | `bash .ci/run` |
@@ -113,7 +113,8 @@ Times are wall clock of single runs on a loaded machine.
 | Job | Property | Engine | Depth | Time |
 | --- | --- | --- | --- | --- |
 | fhd_bank_grant | every bank update request granted within six cycles, no lookup in the update cycle | abc pdr | unbounded | 5 s |
-| fhd_ctl_order | every received command completes exactly once, in order, within a bound, and publishing writes are at least 48 cycles apart given engines that publish only while the fence is open, with the reset sweep shortened to 16 rows by a parameter that only the harness sets | abc pdr | unbounded | 165 s |
+| fhd_ctl_order | for any behaviour of the completion sink (`m_cpl_tready` free) and any engine latency, every received command completes exactly once, in order, with its own opcode and tag, nothing is completed that was not received, a completion held off by the sink stays steady, and publishing writes are at least 48 cycles apart given engines that publish only while the fence is open. Progress is asserted only for engines that finish within 4 cycles. While commands wait, 48 cycles never pass without a completion, not counting cycles in which the sink holds a completion off, and if the sink never holds one completion off for more than 16 cycles, 64 cycles never pass without a completion. The reset sweep is shortened to 16 rows by a parameter that only the harness sets. The induction rests on two invariants over the unit's internal registers (completion queue, dispatcher and command buffers), so a change to those registers needs the harness changed with it | smtbmc yices, k-induction | unbounded (induction over 20 steps) | 9 s |
+| fhd_ctl_full_reach | covers, with the sink free: the completion queue full (8 entries) while the dispatcher waits for room with both command buffers full behind it, and a followed command that waited in a buffer behind the full queue completing | smtbmc yices | cover, 40 | full queue at step 28, the waiting command completed at step 36; 6 s |
 | fhd_rupd_fence | the route engine publishes only while the fence is open and only in the cycle its bank write is granted, its walk reads only the root table and node levels 0 to 10, and a command that completes BAD_ROW writes nothing, with node memories that return any word | smtbmc yices | 28 | 241 s |
 | fhd_alloc_own, fhd_alloc_own_node | no word handed out twice while held or deferred, free plus allocated plus deferred plus reserve words equal the pool size, and (level-4 pool) no tag in the first or last word of a block held, deferred or in reserve, with memory words that start with any contents (one 24-word pool, release delay 4, queue depth 2) | abc bmc3 | 12, 20 | 35 s, 92 s |
 | fhd_alloc_release | no block falls due before 64 cycles after its publishing write, and every block falls due by then | abc bmc3 | 68 | 14 s |
@@ -134,7 +135,7 @@ Times are wall clock of single runs on a loaded machine.
 | fhd_aupd_pair_reach_long | covers: at the `FHD_FORMAL_MOVE` sizes, the followed rule moved whole to its other way by a single insert that can succeed only by that move | smtbmc boolector | cover, 36 | step 35 (written to way 1 at step 26, cleared from way 0 at step 33, idle at step 35), 577 s, before the stash read port |
 | fhd_aupd_pair_findable_long | findability through that move, and at idle no request, read or search of the command left and a consistent table, under the assumptions listed in its .sby file | abc bmc3 | 36 | 2,711 s |
 
-The first nine run in `make formal`, the rest in `make formal-long`. Each property is also a concurrent assertion in the bound checkers (`rtl/chk/`), which run in every simulation.
+The first ten run in `make formal`, the rest in `make formal-long`. Each property is also a concurrent assertion in the bound checkers (`rtl/chk/`), which run in every simulation. The exceptions are the two induction invariants of fhd_ctl_order, which relate its harness counters to the unit's registers, and its 64-cycle bound for a fair sink, which follows from the 48-cycle one (`a_cpl_completes` in `fhd_ctl_chk`, which likewise does not count cycles in which the sink holds a completion off).
 
 ## Known issues
 
