@@ -427,6 +427,19 @@ package fhd_aupd_ref_pkg;
       result.action = ACTION_W'(next());
       return result;
     endfunction
+
+    // Draw rules until one is new to the tuple, and give it the rule ID
+    function acl_rule_t unique_rule(fhd_aupd_model model, input int unsigned tuple,
+                                    input family_e family, input int unsigned rule_id);
+      acl_rule_t result;
+      do begin
+        result = rule();
+      end while (model.has_rule(
+          tuple, model.masked(tuple, family, result)
+      ));
+      result.rule_id = RULE_ID_W'(rule_id);
+      return result;
+    endfunction
   endclass
 
 endpackage

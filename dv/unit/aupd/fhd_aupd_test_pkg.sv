@@ -1752,12 +1752,7 @@ package fhd_aupd_test_pkg;
         int unsigned tuple;
         acl_rule_t   rule;
         tuple = tuple_list[inserts%tuple_list.size()];
-        do begin
-          rule = stream.rule();
-        end while (model.has_rule(
-            tuple, model.masked(tuple, family, rule)
-        ));
-        rule.rule_id = RULE_ID_W'(inserts);
+        rule = stream.unique_rule(model, tuple, family, inserts);
         insert_rule(tuple, family, rule, status);
         inserts++;
         if (!spilled && stash_count() > 0) begin

@@ -43,12 +43,7 @@ module fhd_aupd_occupancy_tb;
       acl_rule_t   stored;
       slot_ref_t   written[$];
       tuple = tuples[inserts%tuples.size()];
-      do begin
-        rule = stream.rule();
-      end while (model.has_rule(
-          tuple, model.masked(tuple, family, rule)
-      ));
-      rule.rule_id = RULE_ID_W'(inserts);
+      rule = stream.unique_rule(model, tuple, family, inserts);
       stored = model.masked(tuple, family, rule);
       if (!model.place_rule(tuple, stored, written)) begin
         spill_tuple = tuple;
