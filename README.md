@@ -81,7 +81,7 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Formal proofs | | 10 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 and 3 covers; 13 jobs outside CI (see below) | `make formal` |
 | RTL mutants | every row killed or waived, at most two waived | 38 rows: 37 killed, and m41 waived as an equivalent fault (see the known issues), in the clean-clone run below | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught when last run, not rerun on the current RTL | `make planted` |
-| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 24 min 21 s on commit c1e0cd9, on a machine shared with two unit layouts: lint 150 s, elab 312 s (two Yosys processes), formal 266 s (9 jobs), the route update bench build 528 s, test 1,458 s (86 runs on the coverage builds, 85 passed and unit_aupd_occupancy failed as a listed known issue), the coverage report 3 s and mutants 1,314 s (38 rows) | `bash .ci/run` |
+| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 15 min 58 s on commit 022dfeb, on an otherwise idle machine: lint 96 s, elab 181 s (two Yosys processes), formal 127 s (10 jobs), the route update bench build 321 s, test 956 s (86 runs on the coverage builds, 85 passed and unit_aupd_occupancy failed as a listed known issue), the coverage report 2 s and mutants 887 s (38 rows) | `bash .ci/run` |
 
 ### Synthesis
 
