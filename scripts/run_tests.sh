@@ -97,12 +97,22 @@ if [ $# -gt 0 ]; then
 fi
 
 # Unit testbenches, two build threads each. The route update bench takes longer to build than
-# the top level, so they start first.
+# the top level, so they start first. A unit folder with a runs file starts one run for each
+# line of it, named by the line's suffix and given the rest of the line as make arguments. A
+# runs file with no lines falls back to the plain run, so the unit is never dropped silently.
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
   [ "$unit" = rupd ] && [ -n "${FHD_RUPD_BUILD:-}" ] && continue
-  launch "unit_$unit" "$log_dir/unit_$unit.log" \
-    timeout 2400 make -s -C "$dir" run BUILD="$(realpath -m "$build")/unit_$unit" JOBS=2
+  variants=()
+  [ -f "${dir}runs" ] && mapfile -t variants < <(grep -Ev '^[[:space:]]*(#|$)' "${dir}runs")
+  [ "${#variants[@]}" -gt 0 ] || variants=("")
+  for variant in "${variants[@]}"; do
+    read -r suffix arguments <<< "$variant"
+    name=unit_$unit${suffix:+_$suffix}
+    # shellcheck disable=SC2086
+    launch "$name" "$log_dir/$name.log" \
+      timeout 2400 make -s -C "$dir" run BUILD="$(realpath -m "$build")/$name" JOBS=2 $arguments
+  done
 done
 
 # Run the route update bench from the build in FHD_RUPD_BUILD. CI builds that bench once,

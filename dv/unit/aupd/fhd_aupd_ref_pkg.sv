@@ -160,6 +160,7 @@ package fhd_aupd_ref_pkg;
     acl_rule_t slot_rule[ACL_TUPLES][ACL_WAYS][ACL_ROWS][ACL_SLOTS];
     int unsigned listed_in[ACL_WAYS][ACL_ROWS];
     int unsigned searches;
+    int unsigned search_list = SEARCH_LIST;
 
     function new();
       clear();
@@ -363,7 +364,7 @@ package fhd_aupd_ref_pkg;
               return 1'b1;
             end
 
-            if (list_row[way].size() < SEARCH_LIST) begin
+            if (list_row[way].size() < search_list) begin
               listed_in[way][child] = searches;
               list_row[way].push_back(child);
               list_depth[way].push_back(list_depth[w][index] + 1);

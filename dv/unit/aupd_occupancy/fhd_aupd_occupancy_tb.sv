@@ -103,8 +103,9 @@ module fhd_aupd_occupancy_tb;
     highest = 0;
     under = 0;
     sum = 0;
-    $display("%s: %0d slots, target %0d rules (%0d%%) before the first spill", family, places,
-             target, TARGET_PERCENT);
+    $display(
+        "%s: %0d slots, target %0d rules (%0d%%) before the first spill, search list %0d buckets per way, depth %0d moves",
+        family, places, target, TARGET_PERCENT, model.search_list, SEARCH_DEPTH);
     for (int unsigned draw = 1; draw <= draws; draw++) begin
       int unsigned rules;
       int unsigned spill_tuple;
@@ -126,9 +127,9 @@ module fhd_aupd_occupancy_tb;
       sum += rules;
     end
     $display(
-        "%s over draws 1 to %0d: lowest %0.2f%% (draw %0d), mean %0.2f%%, highest %0.2f%%, %0d draws under %0d%%",
-        family, draws, 100.0 * lowest / places, lowest_draw, 100.0 * sum / (draws * places),
-        100.0 * highest / places, under, TARGET_PERCENT);
+        "%s over draws 1 to %0d: lowest %0.2f%% (draw %0d), mean %0.2f%%, highest %0.2f%%, %0d of %0d draws under %0d%%",
+        family, draws, 100.0 * lowest / places, lowest_draw, 100.0 * sum / draws / places,
+        100.0 * highest / places, under, draws, TARGET_PERCENT);
     check(draws > 0 && lowest >= target, $sformatf(
           "%s lowest first-spill occupancy over %0d draws is %0d rules, %0.2f%%, target %0d%%",
           family,
@@ -139,16 +140,52 @@ module fhd_aupd_occupancy_tb;
           ));
   endfunction
 
+  // Read a decimal plusarg value of 1 to 999,999,999
+  function automatic bit decimal(input string text, output int unsigned value);
+    value = 0;
+    if (text.len() == 0 || text.len() > 9) begin
+      return 1'b0;
+    end
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] < "0" || text[i] > "9") begin
+        return 1'b0;
+      end
+    end
+    value = text.atoi();
+    return value > 0;
+  endfunction
+
   initial begin
     fhd_aupd_model model;
+    string         text;
+    string         family;
     int unsigned   draws;
-    draws = 40;
-    void'($value$plusargs("draws=%d", draws));
+    int unsigned   search_list;
     passed = 0;
     failed = 0;
     model  = new();
-    run_family(model, 1'b0, draws);
-    run_family(model, 1'b1, draws);
+
+    // Take the family, which has no default
+    family = "";
+    void'($value$plusargs("family=%s", family));
+    if (family != "v4" && family != "v6") begin
+      check(1'b0, $sformatf("+family must be v4 or v6, got '%s'", family));
+    end
+
+    // Take the draw count and the search list bound, or their defaults
+    draws = 1000;
+    if ($value$plusargs("draws=%s", text) && !decimal(text, draws)) begin
+      check(1'b0, $sformatf("+draws must be a positive number, got '%s'", text));
+    end
+    search_list = model.search_list;
+    if ($value$plusargs("search_list=%s", text) && !decimal(text, search_list)) begin
+      check(1'b0, $sformatf("+search_list must be a positive number, got '%s'", text));
+    end
+
+    if (failed == 0) begin
+      model.search_list = search_list;
+      run_family(model, family == "v6", draws);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
