@@ -56,7 +56,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - Medium
      - 14-bit rule ID and 183-bit slots.
      - ``acl_occupancy`` and ``acl_fill`` with unique rule IDs
-     - Pass for the rule ID, which names every rule of the fills. The occupancy target is missed for IPv4: over draws 1 to 40 of ``unit_aupd_occupancy`` the first spill comes at 84.85 percent at the lowest (draw 28) and 86.69 percent on average. IPv6 reaches 85.27 percent at the lowest and 87.25 percent on average.
+     - Pass for the rule ID, which names every rule of the fills. The occupancy target itself is missed for both families (see the search finding below).
    * - Priority resolve over 96 candidates needs seven compare levels, and three 2.78 ns stages hold only six.
      - Low
      - Resolve takes several cycles after the compare (three since the stash is reduced to four candidates while the rows are read), and the latency stays within the limit.
@@ -80,8 +80,8 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
    * - Near 85 percent ACL occupancy a random walk of 32 moves fails in a few percent of inserts, so several rules spill to the stash before the target, and a host-table fill to its rating can meet TABLE_FULL.
      - Medium
      - The search is breadth-first from both buckets over at most 128 buckets, with paths of at most 32 moves, and a free flag per ACL bucket lets it recognize a free bucket without reading it. Without the flags one IPv6 fill spilled at 84.5 percent.
-     - ``acl_occupancy``, ``acl_fill``, ``unit_aupd_occupancy`` (draws 1 to 40 in the reference model), the fills of ``dv/unit/aupd`` (draw 1 against the block, and a host fill to 32,768 routes without TABLE_FULL)
-     - Missed for IPv4: the first spill comes at 84.85 percent at the lowest (draw 28) and 86.69 percent on average over draws 1 to 40, and one draw stays under 85 percent. IPv6 reaches 85.27 percent at the lowest and 87.25 percent on average. The host fill meets no TABLE_FULL.
+     - ``acl_occupancy``, ``acl_fill``, ``unit_aupd_occupancy_v4`` and ``unit_aupd_occupancy_v6`` (draws 1 to 1,000 in the reference model), the fills of ``dv/unit/aupd`` (draw 1 against the block, and a host fill to 32,768 routes without TABLE_FULL)
+     - Missed for both families. Over draws 1 to 1,000 the first spill comes at 83.06 percent at the lowest for IPv4 (mean 86.69 percent, 44 draws under 85 percent) and at 83.40 percent for IPv6 (mean 87.21 percent, 22 draws under 85 percent). With lists as long as a way, 3 IPv4 draws and 1 IPv6 draw still spill under 85 percent, so the rows per tuple limit the figure as well as the search. The host fill meets no TABLE_FULL.
    * - Result pool full, no free block of class 4 or larger. A delete shrinks a 5-entry array to 4 and takes reserve class 4, and its class-5 block is released to list 5. An insert growing 3 to 4 entries splits that block. The next 5-to-4 delete finds no class-4 block, an empty reserve and no release queued, and waits for ever.
      - High
      - A delete that takes reserve class k marks the block it unlinks, and on release that block's first k-class words refill the reserve and the rest go to the free lists.

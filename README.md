@@ -69,8 +69,8 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Lookup latency | 44 cycles or less | 44 cycles on every result of every test | `make test` |
 | Route update time at full lookup load | mean 400, max 2,000 cycles | mean 123, max 668 over 1,000 updates | `make test` (route_latency) |
 | Update of a full 127-entry result array at levels 7 and 10, with releases of earlier deletes falling due during the update | 2,000 cycles | longest 1,605 cycles at each level (mean 1,593 over 12 timed updates per level, each behind deletes whose releases fall due inside it) | `make test` (route_wide_pending) |
-| ACL slot occupancy at the first stash spill, 8 IPv4 tuples | 85% | missed: lowest 84.85% (8,689 of 10,240 slots, draw 28) and mean 86.69% over draws 1 to 40, one draw under 85%. The reference model ran the 40 draws alone, in the cuckoo insert order of the interface guide. Against the block, draw 1 spills at the same insert as in the model (86.70%) with every insert placed as in the model, and the top-level fill of seed 1 spills at 87.3% | `make test` (unit_aupd_occupancy for the 40 draws, unit_aupd and acl_occupancy against the block) |
-| ACL slot occupancy at the first stash spill, 4 IPv6 tuples | 85% | lowest 85.27% (4,366 of 5,120 slots, draw 7) and mean 87.25% over draws 1 to 40, none under 85%, from the reference model alone. Against the block, draw 1 spills at the same insert as in the model (86.04%) with every insert placed as in the model, and the top-level fill of seed 1 spills at 86.8% | `make test` (unit_aupd_occupancy, unit_aupd and acl_occupancy as above) |
+| ACL slot occupancy at the first stash spill, 8 IPv4 tuples | 85% | missed: lowest 83.06% (8,505 of 10,240 slots, draws 174 and 546), mean 86.69%, and 44 of 1,000 draws under 85%, in the reference model with the cuckoo insert order of the interface guide. Against the block, draw 1 (86.70%) and draw 174 spill at the same insert as in the model with every insert placed as in the model, and the top-level fill of seed 1 spills at 87.3% | `make test` (unit_aupd_occupancy_v4 over draws 1 to 1,000, unit_aupd and acl_occupancy against the block). Draw 174 against the block ran outside CI: `make -C dv/unit/aupd run SEEDS=174 FILL_SEEDS=174` |
+| ACL slot occupancy at the first stash spill, 4 IPv6 tuples | 85% | missed: lowest 83.40% (4,270 of 5,120 slots, draw 234), mean 87.21%, and 22 of 1,000 draws under 85%, in the reference model as above. Against the block, draw 1 (86.04%) and draw 234 spill at the same insert as in the model with every insert placed as in the model, and the top-level fill of seed 1 spills at 86.8% | `make test` (unit_aupd_occupancy_v6, unit_aupd and acl_occupancy as above). Draw 234 against the block ran outside CI: `make -C dv/unit/aupd run SEEDS=234 FILL_SEEDS=234` |
 | Host routes loaded before the first TABLE_FULL | 32,768 | 32,768 with no refusal | `make test` (dv/unit/aupd, seed 1) |
 | Node and result SRAM bits per route at 90% of rated capacity | 96 | 94.14 at the declared sizes (27,763,774 bits); 134.33 padded to ASAP7 tiles (39,616,512 bits). The canonical trie of the rated table in prefix order needs 82.88 | `make capacity CAPACITY_TESTS=capacity_full CAPACITY_ARGS=+model_only` |
 | Host table bits per host route | | 198.75 (6,512,640 bits over 32,768 routes) | the same |
@@ -174,7 +174,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - One run of alloc_reserve_merge aborted in the simulator with `free(): invalid pointer` while a string built by a conditional expression was passed to a task. Holding the string in a variable avoided it; the cause was not found.
 - An ACL insert or delete among stash rules that collide in both buckets confirms them one per cycle with a single key comparator, so it takes up to about 64 cycles longer.
 - Area: the stash (`fhd_acl_stash`, 241,160 cells at full size before its read port) was 30 percent of the block and has not been synthesized at full size since.
-- ACL occupancy target missed for IPv4: over draws 1 to 40 the first stash spill comes at 84.85 percent at the lowest (draw 28) and at 86.69 percent on average, and one draw stays under 85 percent. IPv6 reaches 85.27 percent at the lowest and 87.25 percent on average. The 40 draws run in the reference model alone (`unit_aupd_occupancy`, listed in `dv/tests/known_issues.txt`), and only draw 1 runs against the block in CI, where it spills at the same insert as in the model. Draws 2, 3, 7 and 28 were run against the block once, outside CI (`make -C dv/unit/aupd run SEEDS=28 FILL_SEEDS=28` for draw 28). Each spills at the same insert as in the model, so draw 28 misses the target against the block too, and every insert of both families is placed as in the model.
+- ACL occupancy target missed for IPv4 and IPv6. Over draws 1 to 1,000 in the reference model, the first stash spill of the eight IPv4 tuples comes at 83.06 percent at the lowest (draws 174 and 546) and at 86.69 percent on average, with 44 draws under 85 percent. That of the four IPv6 tuples comes at 83.40 percent at the lowest (draw 234) and at 87.21 percent on average, with 22 draws under 85 percent. `unit_aupd_occupancy_v4` and `unit_aupd_occupancy_v6` check each family's lowest figure and are listed in `dv/tests/known_issues.txt`. In CI only draw 1 runs against the block. Draws 174 and 234 were run against the block outside CI (`make -C dv/unit/aupd run SEEDS=174 FILL_SEEDS=174`, and likewise for 234), where each spills at the same insert as in the model with every insert of both families placed as in the model, and each of these runs fails its own occupancy check. On both draws a search bounded only by the table finds a path of 8 moves, so these spills come from the bound of 64 buckets per list. A longer search alone would still miss the target, because with lists as long as a way (`make -C dv/unit/aupd_occupancy run FAMILY=v4 SEARCH_LIST=640`, and likewise for v6) 3 IPv4 draws (lowest 84.27 percent, draw 718) and 1 IPv6 draw (84.65 percent, draw 365) still spill under 85 percent, so the number of rows per tuple limits the figure as well as the search.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows.
 - In CI the suite runs once, on the coverage builds, so a fault that showed only in a plain build would reach CI through the mutant lane's unchanged runs (random 6, registers 1, host_vs_prefix 1) alone. The route update bench is about 190 MB of C++ with coverage, most of it the bench's backdoor reads inlined at every call.
