@@ -81,7 +81,7 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Formal proofs | | 10 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 and 3 covers; 13 jobs outside CI (see below) | `make formal` |
 | RTL mutants | every row killed or waived, at most two waived | 38 rows: 37 killed, and m41 waived as an equivalent fault (see the known issues), in the clean-clone run below | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught when last run, not rerun on the current RTL | `make planted` |
-| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 15 min 58 s on commit 022dfeb, on an otherwise idle machine: lint 96 s, elab 181 s (two Yosys processes), formal 127 s (10 jobs), the route update bench build 321 s, test 956 s (86 runs on the coverage builds, 85 passed and unit_aupd_occupancy failed as a listed known issue), the coverage report 2 s and mutants 887 s (38 rows) | `bash .ci/run` |
+| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 38 min 21 s on commit 937d86b, on an otherwise idle machine: lint 284 s, elab 527 s (two Yosys processes), formal 328 s (10 jobs), the route update bench build 802 s, test 2,295 s (87 runs on the coverage builds, 85 passed and unit_aupd_occupancy_v4 and unit_aupd_occupancy_v6 failed as listed known issues), the coverage report 6 s and mutants 2,033 s (38 rows). The aim of 30 minutes is missed in this run | `bash .ci/run` |
 
 ### Synthesis
 
@@ -177,6 +177,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - ACL occupancy target missed for IPv4 and IPv6. Over draws 1 to 1,000 in the reference model, the first stash spill of the eight IPv4 tuples comes at 83.06 percent at the lowest (draws 174 and 546) and at 86.69 percent on average, with 44 draws under 85 percent. That of the four IPv6 tuples comes at 83.40 percent at the lowest (draw 234) and at 87.21 percent on average, with 22 draws under 85 percent. `unit_aupd_occupancy_v4` and `unit_aupd_occupancy_v6` check each family's lowest figure and are listed in `dv/tests/known_issues.txt`. In CI only draw 1 runs against the block. Draws 174 and 234 were run against the block outside CI (`make -C dv/unit/aupd run SEEDS=174 FILL_SEEDS=174`, and likewise for 234), where each spills at the same insert as in the model with every insert of both families placed as in the model, and each of these runs fails its own occupancy check. On both draws a search bounded only by the table finds a path of 8 moves, so these spills come from the bound of 64 buckets per list. A longer search alone would still miss the target, because with lists as long as a way (`make -C dv/unit/aupd_occupancy run FAMILY=v4 SEARCH_LIST=640`, and likewise for v6) 3 IPv4 draws (lowest 84.27 percent, draw 718) and 1 IPv6 draw (84.65 percent, draw 365) still spill under 85 percent, so the number of rows per tuple limits the figure as well as the search.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows.
+- CI time: the clean-clone run of `bash .ci/run` takes 38 min 21 s, over the aim of 30 minutes. The suite and the mutants, which run side by side, are the longest targets (2,295 s and 2,033 s).
 - In CI the suite runs once, on the coverage builds, so a fault that showed only in a plain build would reach CI through the mutant lane's unchanged runs (random 6, registers 1, host_vs_prefix 1) alone. The route update bench is about 190 MB of C++ with coverage, most of it the bench's backdoor reads inlined at every call.
 - Inside fhd_rupd the walk's results (prefix level, node address, child and result bases, skip stop, survivor and about 15 more) go to the sequencer and the skip unit as flat port lists, and the layout wrappers of the engine's parts repeat them, so the same lists stand in several files. One interface for the walk's results would remove the repetition.
 - `fhd_aupd.sv` has a local `stash_wr_ack` that nothing reads, and at reduced size the trie keeps 867 address pipeline registers that nothing reads until the layout flow removes them.
