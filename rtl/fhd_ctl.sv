@@ -55,7 +55,7 @@ module fhd_ctl
 );
 
   localparam int unsigned CMD_BUFFERS = 2;
-  localparam int unsigned CPL_DEPTH = 8;
+  localparam int unsigned CPL_DEPTH = CPL_QUEUE_DEPTH;
   localparam int unsigned FILL_W = BEAT_COUNT_W + 1;
   localparam int unsigned CPL_LEVEL_W = $clog2(CPL_DEPTH + 1);
 

@@ -466,6 +466,7 @@ package fhd_pkg;
   localparam int unsigned BEAT_COUNT_W = 3;
   localparam int unsigned INFO_W = 32;
   localparam int unsigned DETAIL_W = 16;
+  localparam int unsigned CPL_QUEUE_DEPTH = 8;
 
   // Beats per opcode
   localparam int unsigned BEATS_NOP = 1;

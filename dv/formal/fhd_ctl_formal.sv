@@ -30,7 +30,7 @@ module fhd_ctl_formal
   localparam int unsigned HOLD_W = 5;
   localparam int unsigned AGE_W = 3;
   localparam int unsigned HEAD_W = $bits(opcode_e) + TAG_W;
-  localparam int unsigned CPL_DEPTH = 8;
+  localparam int unsigned CPL_DEPTH = CPL_QUEUE_DEPTH;
   localparam int unsigned CPL_INDEX_W = $clog2(CPL_DEPTH);
   localparam int unsigned CPL_LEVEL_W = $clog2(CPL_DEPTH + 1);
   localparam int unsigned FILL_W = BEAT_COUNT_W + 1;
