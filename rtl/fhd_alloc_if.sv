@@ -45,6 +45,11 @@ interface fhd_alloc_if;
       input mem_req, mem_we, mem_addr, mem_wdata,
       output mem_ack, mem_rvalid, mem_rdata
   );
+  // Block requests alone, for the part of the route update engine that takes and frees blocks
+  modport blocks(
+      output req, op, pool, size_class, base, use_reserve, refill, refill_class, publish, hold,
+      input ack, granted, from_reserve, grant_base, defer_room, start_room
+  );
   modport alloc(
       input req, op, pool, size_class, base, use_reserve, refill, refill_class, publish, hold,
       output ack, granted, from_reserve, grant_base, defer_room, start_room,

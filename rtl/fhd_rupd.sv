@@ -286,11 +286,31 @@ module fhd_rupd
       .access(skip_access)
   );
 
+  // Pass the block requests alone to the keeper, because u_ports drives the memory link
+  fhd_alloc_if block_alloc ();
+
+  assign alloc.req = block_alloc.req;
+  assign alloc.op = block_alloc.op;
+  assign alloc.pool = block_alloc.pool;
+  assign alloc.size_class = block_alloc.size_class;
+  assign alloc.base = block_alloc.base;
+  assign alloc.use_reserve = block_alloc.use_reserve;
+  assign alloc.refill = block_alloc.refill;
+  assign alloc.refill_class = block_alloc.refill_class;
+  assign alloc.publish = block_alloc.publish;
+  assign alloc.hold = block_alloc.hold;
+  assign block_alloc.ack = alloc.ack;
+  assign block_alloc.granted = alloc.granted;
+  assign block_alloc.from_reserve = alloc.from_reserve;
+  assign block_alloc.grant_base = alloc.grant_base;
+  assign block_alloc.defer_room = alloc.defer_room;
+  assign block_alloc.start_room = alloc.start_room;
+
   fhd_rupd_blocks u_blocks (
       .clk  (clk),
       .rst_n(rst_n),
       .plan (blocks),
-      .alloc(alloc)
+      .alloc(block_alloc)
   );
 
   fhd_rupd_ports u_ports (

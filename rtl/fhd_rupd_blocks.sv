@@ -8,7 +8,7 @@ module fhd_rupd_blocks
     input logic                    clk,
     input logic                    rst_n,
           fhd_rupd_block_if.blocks plan,
-          fhd_alloc_if.rupd        alloc
+          fhd_alloc_if.blocks      alloc
 );
 
   logic                                checking;
