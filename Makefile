@@ -131,7 +131,8 @@ formal-%:
 	echo "formal: $* $${status:-no result}$${depth:+ ($${kind:-bounded}, depth $$depth)} in $$(( $$(date +%s) - start )) s"; \
 	[ "$$status" = PASS ]
 
-# Synthesize the full-size design with the OpenROAD flow (outside CI)
+# Synthesize the full-size design with the OpenROAD flow and time it (outside CI). A negative
+# setup slack fails the target.
 SYN_WORK := $(abspath $(BUILD))/syn
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) FHD_ROOT=$(CURDIR) \
   FLOW_HOME=$(FLOW_HOME)
@@ -140,10 +141,16 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	$(MAKE) -C $(SYN_WORK) $(FLOW_ARGS) FHD_REDUCED=0 WORK_HOME=$(SYN_WORK) synth
-	scripts/synth_report.sh $(SYN_WORK) fhd
+	scripts/synth_report.sh $(SYN_WORK) fhd --judge
 
-# Lay out the reduced-size build with the OpenROAD flow (outside CI), or one unit of it through
-# its flat-port wrapper (make pnr FHD_UNIT=res)
+# Lay out the reduced-size build part by part with the OpenROAD flow (outside CI). The whole
+# block is far past 40,000 cells, so each unit is laid out alone through its flat-port wrapper,
+# and a unit past 40,000 cells in parts. make pnr lays out every part, PNR_JOBS at a time, then
+# synthesizes the whole reduced block and runs the gate-level checks on its netlist, and fails
+# if any of these fails. make pnr FHD_UNIT=res lays out one part.
+PNR_UNITS := ctl key res trie_head trie_tail acl_lookup acl_stash aupd_rows aupd_path aupd_core \
+  aupd_stash_scan rupd_walk rupd_skip rupd_seq rupd_ports rupd_blocks alloc
+PNR_JOBS ?= 2
 FHD_UNIT ?=
 PNR_NICKNAME := fhd_reduced$(if $(FHD_UNIT),_$(FHD_UNIT))
 PNR_WORK := $(abspath $(BUILD))/pnr$(if $(FHD_UNIT),_$(FHD_UNIT))
@@ -151,24 +158,60 @@ PNR_WORK := $(abspath $(BUILD))/pnr$(if $(FHD_UNIT),_$(FHD_UNIT))
 .PHONY: pnr pnr-synth gate
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(PNR_WORK)
-	@test -z "$(FHD_UNIT)" || test -f syn/fhd_$(FHD_UNIT)_layout.sv || \
-	  { echo "pnr: no wrapper syn/fhd_$(FHD_UNIT)_layout.sv"; exit 1; }
-	@git describe --always --dirty --abbrev=12 > $(PNR_WORK)/commit.txt 2>/dev/null || \
-	  echo "not a git checkout" > $(PNR_WORK)/commit.txt
-	@echo "pnr: laying out $(PNR_NICKNAME) from $$(cat $(PNR_WORK)/commit.txt), work in $(PNR_WORK)"
-	$(MAKE) -C $(PNR_WORK) $(FLOW_ARGS) FHD_REDUCED=1 FHD_UNIT=$(FHD_UNIT) WORK_HOME=$(PNR_WORK) \
-	  finish
-	scripts/synth_report.sh $(PNR_WORK) $(PNR_NICKNAME)
-	scripts/pnr_report.sh $(PNR_WORK) $(PNR_NICKNAME)
+ifeq ($(FHD_UNIT),)
+	@echo "pnr: laying out $(words $(PNR_UNITS)) parts, $(PNR_JOBS) at a time: $(PNR_UNITS)"
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || true
+	@echo "pnr: synthesizing the whole reduced block for the gate-level checks"
+	@gate=passed; { $(MAKE) --no-print-directory pnr-synth && $(MAKE) --no-print-directory gate; } \
+	  || gate=FAILED; \
+	failed=0; for unit in $(PNR_UNITS); do \
+	  verdict=$$(cat $(abspath $(BUILD))/pnr_$$unit/verdict 2> /dev/null); \
+	  echo "pnr: $$unit $${verdict:-FAILED, no verdict}"; \
+	  [ "$$verdict" = passed ] || failed=1; \
+	done; \
+	echo "pnr: gate-level checks of the whole reduced netlist $$gate"; \
+	[ "$$gate" = passed ] || failed=1; \
+	[ $$failed = 0 ] && echo "pnr: passed" || { echo "pnr: FAILED"; exit 1; }
+else
+	@$(MAKE) --no-print-directory pnr-unit-$(FHD_UNIT) PNR_LOG=
+	@[ "$$(cat $(PNR_WORK)/verdict)" = passed ]
+endif
 
-# Synthesis step of make pnr alone, for make gate and the cell counts of the reduced build
+# One part: flow, synthesis figures and layout sign-off. The verdict file holds passed only when
+# every step finished and the layout met every check. With PNR_LOG set (as make pnr does) the
+# output goes to a log in the part's folder.
+PNR_LOG ?= 1
+pnr-unit-%:
+	@test -f syn/fhd_$*_layout.sv || { echo "pnr: no wrapper syn/fhd_$*_layout.sv"; exit 1; }
+	@work=$(abspath $(BUILD))/pnr_$*; mkdir -p $$work; rm -f $$work/verdict; \
+	git describe --always --dirty --abbrev=12 > $$work/commit.txt 2>/dev/null || \
+	  echo "not a git checkout" > $$work/commit.txt; \
+	echo "pnr: laying out fhd_reduced_$* from $$(cat $$work/commit.txt), work in $$work"; \
+	run() { \
+	  start=$$(date +%s); \
+	  $(MAKE) -C $$work $(FLOW_ARGS) FHD_REDUCED=1 FHD_UNIT=$* WORK_HOME=$$work finish && \
+	  scripts/synth_report.sh $$work fhd_reduced_$* && \
+	  scripts/pnr_report.sh $$work fhd_reduced_$*; \
+	  status=$$?; \
+	  echo "pnr: $* $$([ $$status = 0 ] && echo passed || echo FAILED) in $$(( $$(date +%s) - start )) s"; \
+	  return $$status; \
+	}; \
+	if [ -n "$(PNR_LOG)" ]; then \
+	  echo "pnr: $* log $$work/pnr.log"; run > $$work/pnr.log 2>&1; status=$$?; tail -n 1 $$work/pnr.log; \
+	else \
+	  run; status=$$?; \
+	fi; \
+	[ $$status = 0 ] && echo passed > $$work/verdict; \
+	exit $$status
+
+# Synthesis step of make pnr alone, for make gate and the cell counts of the reduced build. A
+# negative setup slack before placement fails the target.
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(MAKE) -C $(PNR_WORK) $(FLOW_ARGS) FHD_REDUCED=1 FHD_UNIT=$(FHD_UNIT) WORK_HOME=$(PNR_WORK) \
 	  synth
-	scripts/synth_report.sh $(PNR_WORK) $(PNR_NICKNAME)
+	scripts/synth_report.sh $(PNR_WORK) $(PNR_NICKNAME) --judge
 
 # Simulate the reduced synthesized netlist (outside CI): reset from X in Icarus and the smoke test
 # of the whole block in Verilator, or with FHD_UNIT the random test with that unit's netlist in

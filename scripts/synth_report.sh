@@ -3,6 +3,7 @@
 set -euo pipefail
 work=$1
 nickname=${2:-fhd}
+judge=${3:-}
 base=$work/results/asap7/$nickname/base
 stat=$work/reports/asap7/$nickname/base/synth_stat.txt
 netlist=$base/1_2_yosys.v
@@ -78,3 +79,12 @@ largest=$(awk 'NR > 1 {print $1, $3}' "$hierarchy" | sort -rn | awk 'NR <= 10')
   echo "cells per unit of $top, with submodules:"
   echo "$units" | sed 's/^/  /'
 } | tee "$report"
+
+# Fail a negative setup slack when asked to judge
+if [ "$judge" = --judge ]; then
+  if awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
+    echo "synth: FAILED, negative setup slack at the slow corner"
+    exit 1
+  fi
+  echo "synth: passed"
+fi
