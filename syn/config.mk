@@ -96,6 +96,9 @@ export PLACE_DENSITY = 0.55
 # core with its halo, so the halo is the platform's 2 um, which the 168 um columns fit.
 ifeq ($(FHD_UNIT),res)
 export MACRO_PLACE_HALO = 2 2
+# Balance the buffer levels of the clock tree, because without it the registers at the ports
+# were clocked up to 42 ps before their mean at the slow corner, over the 40 ps allowed
+export CTS_ARGS += -balance_levels
 # Detailed routing took the last 20 ps of hold margin back at the fast corner here
 export HOLD_SLACK_MARGIN = 30
 # Two host ways of four 256x256 tiles and the 2048x39 result tile in one row of columns, with
