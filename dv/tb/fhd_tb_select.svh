@@ -2,6 +2,7 @@
 
 `include "dv/tests/fhd_cov_tests.svh"
 `include "dv/tests/fhd_alloc_merge_tests.svh"
+`include "dv/tests/fhd_update_tests.svh"
 
 function automatic fhd_test_base fhd_test_create(string name);
   case (name)
@@ -33,6 +34,7 @@ function automatic fhd_test_base fhd_test_create(string name);
       if (test == null) test = fhd_cov_tests_create(name);
       if (test == null) test = fhd_soak_create(name);
       if (test == null) test = fhd_alloc_merge_create(name);
+      if (test == null) test = fhd_update_tests_create(name);
       return test;
     end
   endcase
