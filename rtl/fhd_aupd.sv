@@ -86,7 +86,9 @@ module fhd_aupd
   logic        [    HOST_WAYS-1:0]                   host_write_pending;
   logic                                              publishing;
   logic                                              refill;
-  logic                                              write_last;
+  logic                                              write_open;
+  logic        [    ACL_BANKS-1:0]                   acl_search;
+  logic        [    HOST_WAYS-1:0]                   host_search;
   logic                                              search_start;
   logic                                              path_next;
   logic                                              rule_family_bad;
@@ -140,7 +142,7 @@ module fhd_aupd
 
   assign searching = (state == S_SEARCH);
   assign moving = (state == S_MOVE_READ) || (state == S_MOVE_WAIT) ||
-      (state == S_MOVE_BUILD) || (state == S_MOVE_WRITE);
+      (state == S_MOVE_BUILD) || (state == S_MOVE_WRITE) || (state == S_MOVE_STEP);
 
   // Take the key of a displaced entry from the row that was just read. Only its key is hashed.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -304,7 +306,9 @@ module fhd_aupd
       .host_write_pending(host_write_pending),
       .publishing(publishing),
       .refill(refill),
-      .write_last(write_last),
+      .write_open(write_open),
+      .acl_search(acl_search),
+      .host_search(host_search),
       .cmd_publish(cmd_publish),
       .tuple_we(tuple_we),
       .range_we(range_we),
@@ -349,8 +353,6 @@ module fhd_aupd
       .path_root(path_root),
       .path_leaf(path_leaf),
       .source_slot(source_slot),
-      .write_last(write_last),
-      .refill(refill),
       .cmd(cmd_q),
       .op(op),
       .wide(wide),
@@ -422,9 +424,8 @@ module fhd_aupd
   // Drive the bank requests. Only the publishing write waits for the fence, because a refill
   // move changes no lookup result.
   for (genvar b = 0; b < ACL_BANKS; b++) begin : g_acl_request
-    assign acl_req[b] = acl_read_pending[b] ||
-        (searching && !op.host && acl_target[b] && search_read_req[b%ACL_WAYS]) ||
-        (acl_write_pending[b] && (fence_open || !publishing));
+    assign acl_req[b] = acl_read_pending[b] || (acl_search[b] && search_read_req[b%ACL_WAYS]) ||
+        (acl_write_pending[b] && write_open);
     assign acl_we[b] = acl_write_pending[b];
     assign acl_addr[b] = searching ? ACL_INDEX_W'(search_read_index[b%ACL_WAYS]) :
         (moving ? ACL_INDEX_W'(move_index[b%ACL_WAYS]) : acl_bucket[b%ACL_WAYS]);
@@ -432,8 +433,8 @@ module fhd_aupd
   end
 
   for (genvar w = 0; w < HOST_WAYS; w++) begin : g_host_request
-    assign host_req[w] = host_read_pending[w] || (searching && op.host && search_read_req[w]) ||
-        (host_write_pending[w] && (fence_open || !publishing));
+    assign host_req[w] = host_read_pending[w] || (host_search[w] && search_read_req[w]) ||
+        (host_write_pending[w] && write_open);
     assign host_we[w] = host_write_pending[w];
     assign host_addr[w] = searching ? search_read_index[w] :
         (moving ? move_index[w] : host_bucket[w]);

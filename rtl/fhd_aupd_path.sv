@@ -70,6 +70,7 @@ module fhd_aupd_path
   logic [SEARCH_WAYS-1:0][    BUCKET_W-1:0] root;
   logic [   BUCKET_W-1:0]                   path_index;
   logic [   BUCKET_W-1:0]                   source_index;
+  logic [SEARCH_WAYS-1:0][    BUCKET_W-1:0] move_index_q;
 
   for (genvar w = 0; w < SEARCH_WAYS; w++) begin : g_way
     assign read_ack[w] = host ? host_ack[w] : |(acl_ack & acl_target & WAY_BANKS[w]);
@@ -78,7 +79,15 @@ module fhd_aupd_path
     assign child_bucket[w] = host ? BUCKET_W'(host_hash_bucket[w]) : BUCKET_W'(acl_hash_bucket[w]);
     assign child_free[w] = !host && acl_child_free[w];
     assign root[w] = host ? BUCKET_W'(host_bucket[w]) : BUCKET_W'(acl_bucket[w]);
-    assign move_index[w] = (path_way == 1'(w)) ? path_index : source_index;
+    assign move_index[w] = move_index_q[w];
+  end
+
+  // Register the move buckets, which cross the sequencer part to the table ports. The walk
+  // position changes only in the step before a move's reads are requested.
+  always_ff @(posedge clk) begin
+    for (int unsigned w = 0; w < SEARCH_WAYS; w++) begin
+      move_index_q[w] <= (path_way == 1'(w)) ? path_index : source_index;
+    end
   end
 
   assign child_valid = host ? host_hash_valid : acl_hash_valid;

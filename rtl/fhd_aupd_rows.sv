@@ -32,8 +32,6 @@ module fhd_aupd_rows
     input  logic                                               path_root,
     input  logic                                               path_leaf,
     input  logic                                               source_slot,
-    input  logic                                               write_last,
-    input  logic                                               refill,
     output cmd_t                                               cmd,
     output aupd_op_t                                           op,
     output logic                                               wide,
@@ -62,6 +60,7 @@ module fhd_aupd_rows
 
   // Command registers
   cmd_t                                            cmd_q;
+  aupd_op_t                                        op_q;
   logic                                            wide_q;
   acl_rule_t                                       rule_q;
   logic      [    ACL_BANKS-1:0]                   acl_target_q;
@@ -88,16 +87,20 @@ module fhd_aupd_rows
   logic      [STASH_INDEX_W-1:0]                   stash_index_q;
   logic                                            stash_clear_q;
 
-  // Decode the opcode
-  assign op.acl_insert = (cmd_q.opcode == OP_ACL_INSERT);
-  assign op.acl_delete = (cmd_q.opcode == OP_ACL_DELETE);
-  assign op.host_insert = (cmd_q.opcode == OP_HOST_INSERT);
-  assign op.host_replace = (cmd_q.opcode == OP_HOST_REPLACE);
-  assign op.host_delete = (cmd_q.opcode == OP_HOST_DELETE);
-  assign op.tuple_mask = (cmd_q.opcode == OP_TUPLE_MASK);
-  assign op.range_write = (cmd_q.opcode == OP_RANGE_WRITE);
-  assign op.host = op.host_insert || op.host_replace || op.host_delete;
-  assign op.insert = op.acl_insert || op.host_insert;
+  // Decode the opcode as it is captured. The decoded bits go to the bank request logic of the
+  // sequencer part, so they leave this part straight from flip-flops.
+  aupd_op_t op_in;
+
+  assign op_in.acl_insert = (cmd_in.opcode == OP_ACL_INSERT);
+  assign op_in.acl_delete = (cmd_in.opcode == OP_ACL_DELETE);
+  assign op_in.host_insert = (cmd_in.opcode == OP_HOST_INSERT);
+  assign op_in.host_replace = (cmd_in.opcode == OP_HOST_REPLACE);
+  assign op_in.host_delete = (cmd_in.opcode == OP_HOST_DELETE);
+  assign op_in.tuple_mask = (cmd_in.opcode == OP_TUPLE_MASK);
+  assign op_in.range_write = (cmd_in.opcode == OP_RANGE_WRITE);
+  assign op_in.host = op_in.host_insert || op_in.host_replace || op_in.host_delete;
+  assign op_in.insert = op_in.acl_insert || op_in.host_insert;
+  assign op = op_q;
 
   // Mask the rule key. An IPv4 rule keeps only the low address bits that a slot can hold.
   acl_key_t  rule_key;
@@ -230,6 +233,7 @@ module fhd_aupd_rows
     case (state)
       S_IDLE: begin
         cmd_q <= cmd_in;
+        op_q <= op_in;
         detail_q <= '0;
         status_q <= ST_OK;
       end
@@ -322,17 +326,17 @@ module fhd_aupd_rows
         end
       end
 
-      S_WRITE: begin
-        if (write_last && refill) begin
-          for (int unsigned h = 0; h < 2; h++) begin
-            acl_write_rows_q[h][write_slot_q] <= refill_acl_slot[h];
-          end
-          stash_index_q <= refill_index_q;
+      // Put the stash rule into the slot that the delete freed
+      S_REFILL_BUILD: begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          acl_write_rows_q[h][write_slot_q] <= refill_acl_slot[h];
         end
+        stash_index_q <= refill_index_q;
       end
 
       // Hold the captured values
-      S_REFILL, S_STASH, S_CONFIG, S_DRAIN, S_FINISH, S_MOVE_READ, S_MOVE_WRITE: begin
+      S_WRITE, S_REFILL, S_STASH, S_CONFIG, S_DRAIN, S_FINISH, S_MOVE_READ, S_MOVE_WRITE,
+      S_MOVE_STEP: begin
       end
 
       default: begin

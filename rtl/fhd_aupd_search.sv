@@ -135,18 +135,25 @@ module fhd_aupd_search
 
   assign leaf_hit = row_leaf || child_leaf;
 
-  // Read one listed node of each way: the next bucket to request while a read is asked for, and
-  // the walk position otherwise. The walk runs only after every read has returned.
+  // Read one listed node of each way: the next bucket to request while the search runs, and the
+  // walk position once it has finished. The read index is registered, because it crosses the
+  // sequencer part to the table ports. A request rises at least one cycle after its head entry
+  // was listed and named by the head pointer, so the register holds that entry's bucket.
   logic         [SEARCH_WAYS-1:0]                    queued;
   logic         [SEARCH_WAYS-1:0][SEARCH_NODE_W-1:0] port_index;
   search_node_t [SEARCH_WAYS-1:0]                    port_node;
+  logic         [SEARCH_WAYS-1:0][     BUCKET_W-1:0] read_index_q;
 
   for (genvar w = 0; w < SEARCH_WAYS; w++) begin : g_read
     assign queued[w] = (head_q[w] < count_q[w]);
-    assign port_index[w] = requested_q[w] ? head_q[w][SEARCH_NODE_W-1:0] : path_node_q;
+    assign port_index[w] = active_q ? head_q[w][SEARCH_NODE_W-1:0] : path_node_q;
     assign port_node[w] = node_q[w][port_index[w]];
     assign read_req[w] = requested_q[w];
-    assign read_index[w] = port_node[w].bucket;
+    assign read_index[w] = read_index_q[w];
+
+    always_ff @(posedge clk) begin
+      read_index_q[w] <= port_node[w].bucket;
+    end
   end
 
   // Sequence the search

@@ -43,7 +43,9 @@ module fhd_aupd_seq
     output logic        [ HOST_WAYS-1:0] host_write_pending,
     output logic                         publishing,
     output logic                         refill,
-    output logic                         write_last,
+    output logic                         write_open,
+    output logic        [ ACL_BANKS-1:0] acl_search,
+    output logic        [ HOST_WAYS-1:0] host_search,
     output logic                         cmd_publish,
     output logic                         tuple_we,
     output logic                         range_we,
@@ -61,8 +63,8 @@ module fhd_aupd_seq
   localparam int unsigned RULE_COUNT_W = $clog2(
       ACL_ROWS * ACL_WAYS * ACL_SLOTS + STASH_ENTRIES + 1
   );
-  localparam int unsigned DRAIN_W = $clog2(ACL_DRAIN);
-  localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(ACL_DRAIN - 1);
+  localparam int unsigned DRAIN_W = $clog2(ACL_DRAIN + 1);
+  localparam logic [DRAIN_W-1:0] DRAIN_FIRST = DRAIN_W'(ACL_DRAIN);
 
   aupd_state_e                                    state_q;
   logic                                           acl_hash_start_q;
@@ -76,6 +78,12 @@ module fhd_aupd_seq
   logic                                           stash_pending_q;
   logic                                           publishing_q;
   logic                                           refill_q;
+  logic                                           fence_q;
+  logic                                           publish_q;
+  logic                                           tuple_we_q;
+  logic                                           range_we_q;
+  logic        [ ACL_BANKS-1:0]                   acl_search_q;
+  logic        [ HOST_WAYS-1:0]                   host_search_q;
   logic        [   DRAIN_W-1:0]                   drain_count_q;
   logic        [ACL_TUPLES-1:0][RULE_COUNT_W-1:0] rule_count_q;
 
@@ -98,21 +106,31 @@ module fhd_aupd_seq
   assign mask_busy = (rule_count_q[cmd_tuple] != '0) ||
       (mask_wide && (tuples[upper_tuple].valid || (rule_count_q[upper_tuple] != '0)));
 
-  // Publish on the single write that lookups can tell apart
+  // Publish on the single write that lookups can tell apart. The fence and the publish pulse
+  // are registered here because a bank acknowledge already crosses two unit boundaries on its
+  // way in. The control unit therefore sees the publish one cycle after the grant, as late as
+  // the completion, and the fence register drops with that pulse so that it never shows open
+  // after a closing publish.
+  logic write_last;
   logic table_publish;
+  logic config_write;
 
   assign write_last = ((acl_write_pending_q != '0) || (host_write_pending_q != '0)) &&
       ((acl_write_pending_q & ~acl_ack) == '0) && ((host_write_pending_q & ~host_ack) == '0);
-  assign stash_wr_req = stash_pending_q && (fence_open || !publishing_q);
+  assign write_open = fence_q || !publishing_q;
+  assign stash_wr_req = stash_pending_q && write_open;
   assign stash_wr_ack = stash_ack && stash_pending_q;
   assign table_publish = publishing_q && ((|(acl_ack & acl_write_pending_q)) ||
       (|(host_ack & host_write_pending_q)) || stash_wr_ack);
-  assign tuple_we = (state_q == S_CONFIG) && op.tuple_mask && fence_open;
-  assign range_we = (state_q == S_CONFIG) && op.range_write && fence_open;
-  assign cmd_publish = table_publish || tuple_we || range_we;
+  assign config_write = (state_q == S_CONFIG) && fence_q && (op.tuple_mask || op.range_write);
+  assign tuple_we = tuple_we_q;
+  assign range_we = range_we_q;
+  assign cmd_publish = publish_q;
 
   assign search_start = (state_q == S_PLACE) && op.insert && !found && !slot_free;
-  assign path_next = (state_q == S_MOVE_WRITE) && write_last && !path_root;
+  assign path_next = (state_q == S_MOVE_STEP);
+  assign acl_search = acl_search_q;
+  assign host_search = host_search_q;
 
   assign cmd_ready = (state_q == S_IDLE);
   assign cmd_done = (state_q == S_FINISH);
@@ -132,9 +150,19 @@ module fhd_aupd_seq
       stash_pending_q <= 1'b0;
       publishing_q <= 1'b0;
       refill_q <= 1'b0;
+      fence_q <= 1'b0;
+      publish_q <= 1'b0;
+      tuple_we_q <= 1'b0;
+      range_we_q <= 1'b0;
+      acl_search_q <= '0;
+      host_search_q <= '0;
       drain_count_q <= '0;
       rule_count_q <= '0;
     end else begin
+      fence_q <= fence_open && !publish_q;
+      publish_q <= table_publish || config_write;
+      tuple_we_q <= config_write && op.tuple_mask;
+      range_we_q <= config_write && op.range_write;
       acl_hash_start_q <= 1'b0;
       host_hash_start_q <= 1'b0;
       acl_read_pending_q <= acl_read_pending_q & ~acl_ack;
@@ -216,6 +244,8 @@ module fhd_aupd_seq
             end
             state_q <= S_WRITE;
           end else if (op.insert) begin
+            acl_search_q <= op.host ? '0 : acl_target;
+            host_search_q <= op.host ? '1 : '0;
             state_q <= S_SEARCH;
           end else begin
             publishing_q <= 1'b1;
@@ -227,6 +257,8 @@ module fhd_aupd_seq
         // Fall back to the stash, or refuse, when no path was found
         S_SEARCH: begin
           if (search_finished) begin
+            acl_search_q <= '0;
+            host_search_q <= '0;
             if (search_found) begin
               state_q <= S_MOVE_READ;
             end else if (op.acl_insert && stash_free_found) begin
@@ -276,8 +308,13 @@ module fhd_aupd_seq
 
         S_MOVE_WRITE: begin
           if (write_last) begin
-            state_q <= path_root ? S_FINISH : S_MOVE_READ;
+            state_q <= path_root ? S_FINISH : S_MOVE_STEP;
           end
+        end
+
+        // Step the walk one bucket towards the root
+        S_MOVE_STEP: begin
+          state_q <= S_MOVE_READ;
         end
 
         // Refill the slot that a delete freed from the stash, writing the table before clearing
@@ -285,14 +322,18 @@ module fhd_aupd_seq
         S_WRITE: begin
           if (write_last) begin
             if (refill_q) begin
-              // Write the same banks again, now with the refilled rows
               publishing_q <= 1'b0;
-              acl_write_pending_q <= acl_write_pending_q;
-              state_q <= S_REFILL;
+              state_q <= S_REFILL_BUILD;
             end else begin
               state_q <= S_FINISH;
             end
           end
+        end
+
+        // Write the same banks again once the row builder holds the refilled rows
+        S_REFILL_BUILD: begin
+          acl_write_pending_q <= acl_target & (place_way ? ~WAY0_BANKS : WAY0_BANKS);
+          state_q <= S_REFILL;
         end
 
         S_REFILL: begin
@@ -308,12 +349,12 @@ module fhd_aupd_seq
           end
         end
 
+        // Write the configuration in the next cycle, together with the publish pulse. A range
+        // checker write needs no drain and completes after its write.
         S_CONFIG: begin
-          if (tuple_we) begin
-            drain_count_q <= DRAIN_LAST;
+          if (config_write) begin
+            drain_count_q <= op.tuple_mask ? DRAIN_FIRST : '0;
             state_q <= S_DRAIN;
-          end else if (range_we) begin
-            state_q <= S_FINISH;
           end
         end
 

@@ -78,8 +78,6 @@ module fhd_aupd_core_layout
     output logic                           rule_family_bad,
     output logic                           mask_bad,
     output logic                           mask_busy,
-    output logic                           write_last,
-    output logic                           refill,
 
     // Buckets of the hashed keys
     output logic                                   acl_hash_start,
@@ -120,7 +118,13 @@ module fhd_aupd_core_layout
   logic        [ ACL_BANKS-1:0]      acl_write_pending;
   logic        [ HOST_WAYS-1:0]      host_read_pending;
   logic        [ HOST_WAYS-1:0]      host_write_pending;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                              publishing;
+  logic                              refill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              write_open;
+  logic        [ ACL_BANKS-1:0]      acl_search;
+  logic        [ HOST_WAYS-1:0]      host_search;
   logic                              tuple_we;
   logic                              range_we;
   logic                              searching;
@@ -141,7 +145,8 @@ module fhd_aupd_core_layout
   assign state = state_value;
   assign searching = (state_value == S_SEARCH);
   assign moving = (state_value == S_MOVE_READ) || (state_value == S_MOVE_WAIT) ||
-      (state_value == S_MOVE_BUILD) || (state_value == S_MOVE_WRITE);
+      (state_value == S_MOVE_BUILD) || (state_value == S_MOVE_WRITE) ||
+      (state_value == S_MOVE_STEP);
 
   // Select the key to hash, the new entry or the one the search just read. Only the key of a
   // displaced entry is hashed.
@@ -238,7 +243,9 @@ module fhd_aupd_core_layout
       .host_write_pending(host_write_pending),
       .publishing(publishing),
       .refill(refill),
-      .write_last(write_last),
+      .write_open(write_open),
+      .acl_search(acl_search),
+      .host_search(host_search),
       .cmd_publish(cmd_publish),
       .tuple_we(tuple_we),
       .range_we(range_we),
@@ -256,8 +263,8 @@ module fhd_aupd_core_layout
   // Drive the bank requests
   for (genvar bank = 0; bank < ACL_BANKS; bank++) begin : g_acl_request
     assign acl_port_req[bank] = acl_read_pending[bank] ||
-        (searching && !op_q.host && acl_target[bank] && search_read_req[bank%ACL_WAYS]) ||
-        (acl_write_pending[bank] && (cmd_fence_open || !publishing));
+        (acl_search[bank] && search_read_req[bank%ACL_WAYS]) ||
+        (acl_write_pending[bank] && write_open);
     assign acl_port_we[bank] = acl_write_pending[bank];
     assign acl_port_addr[bank] = searching ? ACL_INDEX_W'(search_read_index[bank%ACL_WAYS]) :
         (moving ? ACL_INDEX_W'(move_index[bank%ACL_WAYS]) : acl_bucket[bank%ACL_WAYS]);
@@ -266,8 +273,8 @@ module fhd_aupd_core_layout
 
   for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host_request
     assign host_port_req[way] = host_read_pending[way] ||
-        (searching && op_q.host && search_read_req[way]) ||
-        (host_write_pending[way] && (cmd_fence_open || !publishing));
+        (host_search[way] && search_read_req[way]) ||
+        (host_write_pending[way] && write_open);
     assign host_port_we[way] = host_write_pending[way];
     assign host_port_addr[way] = searching ? search_read_index[way] :
         (moving ? move_index[way] : host_bucket[way]);

@@ -40,8 +40,6 @@ module fhd_aupd_rows_layout
     input logic               path_root,
     input logic               path_leaf,
     input logic               source_slot,
-    input logic               write_last,
-    input logic               refill,
 
     // Captured command and outcome
     output logic [             VRF_W-1:0] cmd_vrf,
@@ -125,8 +123,6 @@ module fhd_aupd_rows_layout
       .path_root(path_root),
       .path_leaf(path_leaf),
       .source_slot(source_slot),
-      .write_last(write_last),
-      .refill(refill),
       .cmd(cmd),
       .op(op),
       .wide(wide),

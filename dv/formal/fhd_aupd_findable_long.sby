@@ -28,7 +28,7 @@
 
 [options]
 mode bmc
-depth 19
+depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -607,6 +607,8 @@ module fhd_aupd_formal
         && (u_aupd.u_seq.acl_write_pending_q == '0) && (u_aupd.u_seq.host_read_pending_q == '0)
         && (u_aupd.u_seq.host_outstanding_q == '0) && (u_aupd.u_seq.host_write_pending_q == '0)
         && !u_aupd.u_seq.stash_pending_q && !u_aupd.u_seq.publishing_q
+        && !u_aupd.u_seq.publish_q && (u_aupd.u_seq.acl_search_q == '0)
+        && (u_aupd.u_seq.host_search_q == '0)
         && !u_aupd.u_seq.refill_q && !u_aupd.u_path.u_search.active_q
         && (u_aupd.u_path.u_search.requested_q == '0)
         && (u_aupd.u_path.u_search.outstanding_q == '0)

@@ -20,7 +20,7 @@
 
 [options]
 mode bmc
-depth 40
+depth 41
 vcd_sim on
 
 [engines]

@@ -5,8 +5,8 @@
 
 [options]
 mode cover
-skip 39
-depth 40
+skip 40
+depth 41
 vcd_sim on
 
 [engines]

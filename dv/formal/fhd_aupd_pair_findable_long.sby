@@ -20,16 +20,16 @@
 # table, so that a following command would start from a table this harness allows.
 #
 # fhd_aupd_pair_reach_long reaches the completed move, with the same harness and assumptions,
-# at step 35, so depth 36 holds the whole move. Note that step 35 is also the earliest step at
+# at step 36, so depth 37 holds the whole move. Note that step 36 is also the earliest step at
 # which the last write of the move can land. The bound therefore holds that write only when the
 # command never waits for a grant or for the fence, and a command that waits lands it past the
-# bound. The job uses the bit-level engine abc bmc3, which checks all 36 steps in one run in
+# bound. The job uses the bit-level engine abc bmc3, which checks all 37 steps in one run in
 # about 45 minutes. smtbmc took several minutes a step past step 20 with boolector and ran out
 # of memory at step 22 with bitwuzla.
 
 [options]
 mode bmc
-depth 36
+depth 37
 
 [engines]
 abc bmc3

@@ -5,8 +5,8 @@
 
 [options]
 mode cover
-skip 35
-depth 36
+skip 36
+depth 37
 
 [engines]
 smtbmc boolector

@@ -6,8 +6,8 @@
 
 [options]
 mode cover
-skip 18
-depth 19
+skip 19
+depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -17,6 +17,7 @@ module fhd_aupd_chk
     input logic                                               inserting,
     input logic                                               cmd_publish,
     input logic                                               fence_open,
+    input logic                                               fence_seen,
     input logic         [    ACL_BANKS-1:0]                   acl_req,
     input logic         [    ACL_BANKS-1:0]                   acl_we,
     input logic         [    ACL_BANKS-1:0][ ACL_INDEX_W-1:0] acl_addr,
@@ -93,21 +94,35 @@ module fhd_aupd_chk
 
   // Publication
   a_publish_in_command :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_publish |-> busy_q && !cmd_done);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_publish |-> busy_q);
   a_publish_once :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_publish |-> !published_q);
   a_publish_fence :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_publish |-> fence_open);
+  // The publish pulse follows the grant of the publishing write by one cycle, and comes with a
+  // configuration write
   a_publish_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_publish |-> (|(acl_ack & acl_we)) || (|(host_ack & host_we)) || stash_wr_ack || tuple_we ||
-      range_we);
+      cmd_publish |-> tuple_we || range_we || $past(
+      publishing && ((|(acl_ack & acl_we)) || (|(host_ack & host_we)) || stash_wr_ack)
+  ));
+  a_publish_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      publishing && ((|(acl_ack & acl_we)) || (|(host_ack & host_we)) || stash_wr_ack) |=>
+      cmd_publish);
+  a_config_publishes :
+  assert property (@(posedge clk) disable iff (!rst_n) tuple_we || range_we |-> cmd_publish);
+
+  // The registered fence never shows open while the control unit's fence is closed during a
+  // command
+  a_fence_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q && fence_seen |-> fence_open);
   a_done_ok_published :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_done && (cmd_status == ST_OK) |-> published_q);
+      cmd_done && (cmd_status == ST_OK) |-> published_q || cmd_publish);
   a_done_refused_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_done && (cmd_status != ST_OK) |-> !published_q);
+      cmd_done && (cmd_status != ST_OK) |-> !published_q && !cmd_publish);
 
   // Publishing writes wait for the fence, and a row pair is written in one cycle
   a_acl_write_fence :
@@ -468,6 +483,7 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .inserting(op.insert),
     .cmd_publish(cmd_publish),
     .fence_open(fence_open),
+    .fence_seen(u_seq.fence_q),
     .acl_req(acl_req),
     .acl_we(acl_we),
     .acl_addr(acl_addr),
@@ -490,7 +506,7 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .stash_rd_req(stash.rd_req),
     .stash_rd_index(stash.rd_index),
     .stash_rd_valid(stash.rd_valid),
-    .refill_take((state == S_WRITE) && write_last && refill),
+    .refill_take(state == S_REFILL_BUILD),
     .refill_select(refill_select),
     .refill_rule(stash_rule),
     .publishing(publishing),

@@ -69,6 +69,7 @@ module fhd_aupd_tb;
   assign tb.cmd_done = acl_cmd.done;
   assign tb.status = acl_cmd.status;
   assign tb.detail = acl_cmd.detail;
+  assign tb.publish = acl_cmd.publish;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -16,6 +16,7 @@ interface fhd_aupd_tb_if;
   logic                                                  cmd_done;
   status_e                                               status;
   logic            [     DETAIL_W-1:0]                   detail;
+  logic                                                  publish;
   int unsigned                                           publish_count;
   longint unsigned                                       publish_cycle;
 

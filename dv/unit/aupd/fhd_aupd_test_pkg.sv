@@ -601,7 +601,8 @@ package fhd_aupd_test_pkg;
     task send(input cmd_t command, output status_e status, output logic [DETAIL_W-1:0] detail);
       int unsigned publishes;
       longint unsigned waited;
-      publishes = vif.publish_count;
+      // A publish pulse can come with a completion, before the counter takes it
+      publishes = vif.publish_count + (vif.publish ? 1 : 0);
       @(negedge vif.clk);
       vif.cmd = command;
       vif.cmd_valid = 1'b1;
@@ -618,7 +619,7 @@ package fhd_aupd_test_pkg;
       check(vif.cmd_done, $sformatf("%s completes", command.opcode.name()));
       status = vif.status;
       detail = vif.detail;
-      publishes = vif.publish_count - publishes;
+      publishes = vif.publish_count + (vif.publish ? 1 : 0) - publishes;
       check(publishes == ((status == ST_OK) ? 1 : 0), $sformatf(
             "%s %s publishes %0d times", command.opcode.name(), status.name(), publishes));
       if (command.opcode == OP_TUPLE_MASK && status == ST_OK) begin
