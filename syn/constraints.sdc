@@ -46,19 +46,18 @@ set_clock_uncertainty -setup $jitter [get_clocks clk]
 # unit and the sequencer to the bank requests, which rupd_ports registers. A block request
 # passes the block keeper to the allocator, and its answer comes back the same way. Bank
 # acknowledges and read data pass rupd_ports and the sequencer to the walk, the skip row unit
-# and the allocator. In the ACL update engine the row store's command fields and the path
-# search's reads pass the core to the bank and stash write ports, and the stash acknowledges a
-# write at once. The trie's walk state between levels 5 and 6 has no register at either end and
-# is listed too, because level 5's count and add take longer than level 6's request decode.
+# and the allocator. In the ACL update engine the row store's buckets and rows and the path
+# search's bucket indices pass the core to the bank and stash write ports, and the stash
+# acknowledges a write at once. The trie's walk state between levels 5 and 6 has no register at
+# either end and is listed too, because level 5's count and add take longer than level 6's
+# request decode.
 #
 # Some chains need more time than the bank port entries and the mid-cycle ports of the control and
-# result units leave them, so they fail timing whatever the other fractions: the command publish
-# of both update engines after a bank or stash acknowledge, the ACL fence to the bank, stash and
-# configuration writes, a bank acknowledge through rupd_ports to the route engine's publish and to
-# the allocator's tag reads, a bank acknowledge to the ACL row store's write_last, the ACL row
-# store's opcode to the bank requests, and the path search's move index to the host table address.
-# With 50 ps of skew charged at every crossing, the skip row unit's bank select and the block
-# keeper's publish to the allocator fail by under 30 ps too.
+# result units leave them, so they fail timing whatever the other fractions: the route engine's
+# command publish after a bank acknowledge, and a bank acknowledge through rupd_ports to the route
+# engine's publish and to the allocator's tag reads. With 50 ps of skew charged at every crossing,
+# the skip row unit's bank select and the block keeper's publish to the allocator fail by under
+# 30 ps too.
 set boundary_default 0.50
 set boundary_times {
   * rst_n           0.30
@@ -214,10 +213,10 @@ lappend boundary_times {*}{
 lappend boundary_times {*}{
   fhd_acl_lookup_layout       acl_port_addr*         0.70
   fhd_acl_lookup_layout       acl_port_wdata*        0.60
-  fhd_acl_stash_layout        stash_wr_ack           0.74
+  fhd_acl_stash_layout        stash_wr_ack           0.60
   fhd_acl_stash_layout        stash_wr_entry*        0.70
   fhd_acl_stash_layout        stash_wr_index*        0.60
-  fhd_acl_stash_layout        stash_wr_req           0.61
+  fhd_acl_stash_layout        stash_wr_req           0.40
   fhd_aupd_*_layout           acl_bucket*            0.45
   fhd_aupd_*_layout           acl_target*            0.18
   fhd_aupd_*_layout           acl_write_rows*        0.35
@@ -231,9 +230,9 @@ lappend boundary_times {*}{
   fhd_aupd_*_layout           host_write_row*        0.30
   fhd_aupd_*_layout           mask_bad               0.70
   fhd_aupd_*_layout           mask_busy              0.75
-  fhd_aupd_*_layout           move_index*            0.44
+  fhd_aupd_*_layout           move_index*            0.20
   fhd_aupd_*_layout           op*                    0.25
-  fhd_aupd_*_layout           path_next              0.86
+  fhd_aupd_*_layout           path_next              0.30
   fhd_aupd_*_layout           refill_found*          0.45
   fhd_aupd_*_layout           refill_here            0.65
   fhd_aupd_*_layout           refill_select*         0.40
@@ -243,23 +242,22 @@ lappend boundary_times {*}{
   fhd_aupd_*_layout           stash_index*           0.40
   fhd_aupd_*_layout           {tuple\[*}             0.30
   fhd_aupd_*_layout           wide                   0.30
-  fhd_aupd_*_layout           write_last             0.78
   fhd_aupd_core_layout        acl_port_addr*         0.70
   fhd_aupd_core_layout        acl_port_wdata*        0.60
   fhd_aupd_core_layout        found                  0.45
-  fhd_aupd_core_layout        search_read_index*     0.38
+  fhd_aupd_core_layout        search_read_index*     0.20
   fhd_aupd_core_layout        search_read_req*       0.15
   fhd_aupd_core_layout        search_start           0.65
-  fhd_aupd_core_layout        stash_wr_ack           0.74
+  fhd_aupd_core_layout        stash_wr_ack           0.60
   fhd_aupd_core_layout        stash_wr_entry*        0.70
   fhd_aupd_core_layout        stash_wr_index*        0.60
-  fhd_aupd_core_layout        stash_wr_req           0.61
+  fhd_aupd_core_layout        stash_wr_req           0.40
   fhd_aupd_path_layout        acl_ack*               0.65
   fhd_aupd_path_layout        acl_addr*              0.70
   fhd_aupd_path_layout        acl_wdata*             0.60
   fhd_aupd_path_layout        host                   0.25
   fhd_aupd_path_layout        host_ack*              0.65
-  fhd_aupd_path_layout        read_index*            0.38
+  fhd_aupd_path_layout        read_index*            0.20
   fhd_aupd_path_layout        read_req*              0.15
   fhd_aupd_path_layout        start                  0.65
   fhd_aupd_rows_layout        found                  0.45
