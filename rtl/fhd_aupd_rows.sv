@@ -89,7 +89,7 @@ module fhd_aupd_rows
 
   // Decode the opcode as it is captured. The decoded bits go to the bank request logic of the
   // sequencer part, so they leave this part straight from flip-flops.
-  aupd_op_t op_in;
+  aupd_op_t                                        op_in;
 
   assign op_in.acl_insert = (cmd_in.opcode == OP_ACL_INSERT);
   assign op_in.acl_delete = (cmd_in.opcode == OP_ACL_DELETE);

@@ -257,7 +257,7 @@ module fhd_aupd_seq
         // Fall back to the stash, or refuse, when no path was found
         S_SEARCH: begin
           if (search_finished) begin
-            acl_search_q <= '0;
+            acl_search_q  <= '0;
             host_search_q <= '0;
             if (search_found) begin
               state_q <= S_MOVE_READ;

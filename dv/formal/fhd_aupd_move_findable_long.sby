@@ -13,7 +13,7 @@
 # spill or a refill of the followed rule and paths of two or more moves are not reached by the
 # first command. Later commands are any ACL inserts and deletes, as in fhd_aupd_findable_long.
 #
-# fhd_aupd_move_reach_long reaches the completed move by step 39, so depth 40 holds it. Traces
+# fhd_aupd_move_reach_long reaches the completed move by step 40, so depth 41 holds it. Traces
 # are written by simulation, because the solver's own VCD writer takes minutes per step here.
 # boolector is used because bitwuzla holds more than 4 GB from step 24 on and yices had not
 # finished step 2 after three minutes.

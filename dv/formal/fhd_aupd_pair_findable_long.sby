@@ -24,7 +24,7 @@
 # which the last write of the move can land. The bound therefore holds that write only when the
 # command never waits for a grant or for the fence, and a command that waits lands it past the
 # bound. The job uses the bit-level engine abc bmc3, which checks all 37 steps in one run in
-# about 45 minutes. smtbmc took several minutes a step past step 20 with boolector and ran out
+# about 12 minutes. smtbmc took several minutes a step past step 20 with boolector and ran out
 # of memory at step 22 with bitwuzla.
 
 [options]

@@ -18,6 +18,9 @@ module fhd_aupd_chk
     input logic                                               cmd_publish,
     input logic                                               fence_open,
     input logic                                               fence_seen,
+    input logic                                               walk_way,
+    input logic         [     BUCKET_W-1:0]                   walk_index,
+    input logic         [     BUCKET_W-1:0]                   walk_source,
     input logic         [    ACL_BANKS-1:0]                   acl_req,
     input logic         [    ACL_BANKS-1:0]                   acl_we,
     input logic         [    ACL_BANKS-1:0][ ACL_INDEX_W-1:0] acl_addr,
@@ -145,8 +148,18 @@ module fhd_aupd_chk
   a_one_table :
   assert property (@(posedge clk) disable iff (!rst_n) !(|acl_req && |host_req));
 
+  // A move's requests name the buckets of the walk position, through the registered indices
+  logic [SEARCH_WAYS-1:0][BUCKET_W-1:0] walk_bucket;
+
+  for (genvar w = 0; w < SEARCH_WAYS; w++) begin : g_walk_bucket
+    assign walk_bucket[w] = (walk_way == 1'(w)) ? walk_index : walk_source;
+  end
+
   // Requests hold until granted
   for (genvar b = 0; b < ACL_BANKS; b++) begin : g_acl_bank
+    a_move_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        moving && acl_req[b] |-> acl_addr[b] == ACL_INDEX_W'(walk_bucket[b%SEARCH_WAYS]));
     a_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         acl_req[b] && !acl_ack[b] |=> acl_req[b] && $stable(
@@ -159,6 +172,9 @@ module fhd_aupd_chk
   end
 
   for (genvar w = 0; w < HOST_WAYS; w++) begin : g_host_way
+    a_move_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        moving && host_req[w] |-> host_addr[w] == HOST_INDEX_W'(walk_bucket[w]));
     a_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         host_req[w] && !host_ack[w] |=> host_req[w] && $stable(
@@ -484,6 +500,9 @@ bind fhd_aupd fhd_aupd_chk u_aupd_chk (
     .cmd_publish(cmd_publish),
     .fence_open(fence_open),
     .fence_seen(u_seq.fence_q),
+    .walk_way(path_way),
+    .walk_index(u_path.path_index),
+    .walk_source(u_path.source_index),
     .acl_req(acl_req),
     .acl_we(acl_we),
     .acl_addr(acl_addr),

@@ -4,24 +4,25 @@ module fhd_aupd_search_chk
   import fhd_pkg::*;
   import fhd_aupd_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     active,
-    input logic                                     found,
-    input logic                                     start,
-    input logic [SEARCH_WAYS-1:0]                   read_req,
-    input logic [SEARCH_WAYS-1:0][    BUCKET_W-1:0] read_index,
-    input logic [SEARCH_WAYS-1:0]                   read_ack,
-    input logic [SEARCH_WAYS-1:0]                   arrived,
-    input logic [SEARCH_WAYS-1:0][SEARCH_SLOTS-1:0] job_pending,
-    input logic                                     flight_last,
-    input logic                                     child_valid,
-    input logic [SEARCH_WAYS-1:0][NODE_COUNT_W-1:0] count,
-    input logic [SEARCH_WAYS-1:0][NODE_COUNT_W-1:0] head,
-    input logic [    READS_W-1:0]                   reads,
-    input logic [    MOVES_W-1:0]                   moves,
-    input logic                                     path_next,
-    input logic                                     path_root
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             active,
+    input logic                                             found,
+    input logic                                             start,
+    input logic         [SEARCH_WAYS-1:0]                   read_req,
+    input logic         [SEARCH_WAYS-1:0][    BUCKET_W-1:0] read_index,
+    input logic         [SEARCH_WAYS-1:0]                   read_ack,
+    input logic         [SEARCH_WAYS-1:0]                   arrived,
+    input logic         [SEARCH_WAYS-1:0][SEARCH_SLOTS-1:0] job_pending,
+    input logic                                             flight_last,
+    input logic                                             child_valid,
+    input logic         [SEARCH_WAYS-1:0][NODE_COUNT_W-1:0] count,
+    input logic         [SEARCH_WAYS-1:0][NODE_COUNT_W-1:0] head,
+    input search_node_t [SEARCH_WAYS-1:0][   WAY_NODES-1:0] node,
+    input logic         [    READS_W-1:0]                   reads,
+    input logic         [    MOVES_W-1:0]                   moves,
+    input logic                                             path_next,
+    input logic                                             path_root
 );
 
   // Hash results line up with the jobs that asked for them
@@ -45,6 +46,10 @@ module fhd_aupd_search_chk
         read_req[w] && !read_ack[w] && !start |=> read_req[w] && $stable(
         read_index[w]
     ));
+    // The registered read index names the bucket at the head of the list
+    a_read_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_req[w] |-> read_index[w] == node[w][head[w][SEARCH_NODE_W-1:0]].bucket);
   end
 
   // Path length and walk
@@ -72,6 +77,7 @@ bind fhd_aupd_search fhd_aupd_search_chk u_search_chk (
     .child_valid(child_valid),
     .count(count_q),
     .head(head_q),
+    .node(node_q),
     .reads(reads_q),
     .moves(moves),
     .path_next(path_next),
