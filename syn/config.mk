@@ -87,6 +87,17 @@ export DESIGN_NICKNAME = fhd_reduced$(if $(FHD_UNIT),_$(FHD_UNIT))
 export VERILOG_DEFINES = -D FHD_REDUCED
 export PLACE_DENSITY = 0.55
 
+# Clock tree of the units with memory tiles. Branch buffers of the H-tree that fell on a tile were
+# moved by the obstruction-aware legalizer to another channel, about 120 um from the buffers they
+# drive, and in the ACL lookup unit the flip-flops at the top of the die were clocked up to 300 ps
+# after the mean. With -no_obstruction_aware the buffers land on the tiles and detailed placement
+# moves each into the nearest channel, at most about 35 um away. BUFx8 and BUFx4 in place of
+# BUFx24, and leaf clusters of 20 sinks within 30 um, narrowed the port register spread by a
+# further 6 to 19 ps at the fast corner.
+FHD_TILE_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
+                    -no_obstruction_aware -sink_clustering_size 20 -sink_clustering_max_diameter 30 \
+                    -buf_list {BUFx4_ASAP7_75t_R BUFx8_ASAP7_75t_R}
+
 # Floorplans of the units with memory macros, sized around the macros. A die sized by
 # utilization over macro and cell area together was 282 um square for the result unit, whose
 # 8,300 cells then spread over 52,000 um2 of rows with 10,900 tap cells, and the detailed router
@@ -96,9 +107,7 @@ export PLACE_DENSITY = 0.55
 # core with its halo, so the halo is the platform's 2 um, which the 168 um columns fit.
 ifeq ($(FHD_UNIT),res)
 export MACRO_PLACE_HALO = 2 2
-# Balance the buffer levels of the clock tree, because without it the registers at the ports
-# were clocked up to 42 ps before their mean at the slow corner, over the 40 ps allowed
-export CTS_ARGS += -balance_levels
+export CTS_ARGS = $(FHD_TILE_CTS_ARGS)
 # Detailed routing took the last 20 ps of hold margin back at the fast corner here
 export HOLD_SLACK_MARGIN = 30
 # Two host ways of four 256x256 tiles and the 2048x39 result tile in one row of columns, with
@@ -133,6 +142,9 @@ export DIE_AREA = 0 0 180.36 194.40
 export CORE_AREA = 2.16 2.16 178.20 192.24
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 export PLACE_PINS_ARGS = -exclude left:*
+# Buffer the tree wires every 20 um, which took 14 ps off the latest port registers here at the
+# slow corner and added 23 ps to those of the result unit
+export CTS_ARGS = $(FHD_TILE_CTS_ARGS) -distance_between_buffers 20
 else ifneq ($(filter aupd_rows aupd_core,$(FHD_UNIT)),)
 # The row store of the ACL update unit and the rest of that unit meet on whole table rows, so the
 # parts have 8,195 and 8,089 ports. Dies sized by utilization (about 120 and 67 um) have pin slots
