@@ -134,6 +134,8 @@ export DIE_AREA = 0 0 263.52 194.40
 export CORE_AREA = 2.16 2.16 261.36 192.24
 export MACRO_PLACEMENT_TCL = $(FHD_ROOT)/syn/fhd_macro_place.tcl
 export PLACE_PINS_ARGS = -exclude left:*
+# Tile columns as in the ACL lookup unit
+export CTS_ARGS = $(FHD_TILE_CTS_ARGS) -distance_between_buffers 20
 else ifeq ($(FHD_UNIT),acl_lookup)
 export MACRO_PLACE_HALO = 2 2
 # Each ACL bank is two 256x256 tiles side by side in width, folded into one column, and two banks
