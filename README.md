@@ -133,14 +133,14 @@ Times are wall clock of single runs on a loaded machine.
 | fhd_alloc_own_long | as fhd_alloc_own | smtbmc yices | 20 | not completed: steps 0 to 13 held, stopped after about 11 minutes at step 14 |
 | fhd_rupd_reach_long | covers: the publishing write of a skip row split and of a merge into a regular node | smtbmc yices | cover, 44 | both at step 43, 371 s, on the route engine before its split into modules |
 | fhd_rupd_fence_long | as fhd_rupd_fence, deep enough for a split or a merge | smtbmc yices | 44 | 3,927 s, on the route engine before its split into modules |
-| fhd_aupd_findable_long | a chosen IPv4 rule of tuple 0 is in one of its buckets or in the stash in every cycle until a delete of it is accepted, from a loaded table that the solver chooses under the assumptions listed in its .sby file, at the `FHD_FORMAL` sizes | smtbmc bitwuzla | 19 | 2,052 s |
-| fhd_aupd_reach_long | covers: a stash refill of the followed rule | smtbmc bitwuzla | cover, 19 | no result within one hour, so the job does not pass |
-| fhd_aupd_spill_reach_long | covers: the followed rule spilled into the stash by its own insert, from a start table of full buckets | smtbmc boolector | cover, 27 | step 26, 316 s, before the stash read port |
-| fhd_aupd_spill_findable_long | findability, as above, from the spill job's start table and first command | abc bmc3 | 27 | 1,431 s |
-| fhd_aupd_move_reach_long | covers: the followed rule moved whole to its other way by an insert that can succeed only by that move | smtbmc boolector | cover, 40 | by step 39, 629 s, before the stash read port |
-| fhd_aupd_move_findable_long | findability through that move | smtbmc boolector | 40 | not completed (see the known issues) |
-| fhd_aupd_pair_reach_long | covers: at the `FHD_FORMAL_MOVE` sizes, the followed rule moved whole to its other way by a single insert that can succeed only by that move | smtbmc boolector | cover, 36 | step 35 (written to way 1 at step 26, cleared from way 0 at step 33, idle at step 35), 577 s, before the stash read port |
-| fhd_aupd_pair_findable_long | findability through that move, and at idle no request, read or search of the command left and a consistent table, under the assumptions listed in its .sby file | abc bmc3 | 36 | 2,711 s |
+| fhd_aupd_findable_long | a chosen IPv4 rule of tuple 0 is in one of its buckets or in the stash in every cycle until a delete of it is accepted, from a loaded table that the solver chooses under the assumptions listed in its .sby file, at the `FHD_FORMAL` sizes | smtbmc bitwuzla | 20 | 731 s |
+| fhd_aupd_reach_long | covers: a stash refill of the followed rule | smtbmc bitwuzla | cover, 20 | no result within one hour before the registered publish, and stopped after 187 s on the present RTL, so the job does not pass |
+| fhd_aupd_spill_reach_long | covers: the followed rule spilled into the stash by its own insert, from a start table of full buckets | smtbmc boolector | cover, 27 | step 26, 291 s |
+| fhd_aupd_spill_findable_long | findability, as above, from the spill job's start table and first command | abc bmc3 | 27 | 474 s |
+| fhd_aupd_move_reach_long | covers: the followed rule moved whole to its other way by an insert that can succeed only by that move | smtbmc boolector | cover, 41 | step 40, 802 s |
+| fhd_aupd_move_findable_long | findability through that move | smtbmc boolector | 41 | not completed (see the known issues), and not run on the present RTL |
+| fhd_aupd_pair_reach_long | covers: at the `FHD_FORMAL_MOVE` sizes, the followed rule moved whole to its other way by a single insert that can succeed only by that move | smtbmc boolector | cover, 37 | step 36, 620 s |
+| fhd_aupd_pair_findable_long | findability through that move, and at idle no request, read or search of the command left and a consistent table, under the assumptions listed in its .sby file | abc bmc3 | 37 | 717 s |
 
 The first ten run in `make formal`, the rest in `make formal-long`. Each property is also a concurrent assertion in the bound checkers (`rtl/chk/`), which run in every simulation. The exceptions are the two induction invariants of fhd_ctl_order, which relate its harness counters to the unit's registers, and its 64-cycle bound for a fair sink, which follows from the 48-cycle one (`a_cpl_completes` in `fhd_ctl_chk`, which likewise does not count cycles in which the sink holds a completion off).
 
