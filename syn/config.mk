@@ -155,6 +155,9 @@ else ifneq ($(filter aupd_rows aupd_core,$(FHD_UNIT)),)
 # clean), and the cells fill 15 and 4 percent of the core.
 export DIE_AREA = 0 0 190.08 190.08
 export CORE_AREA = 2.16 2.16 187.92 187.92
+# Two threads, because the detailed router of aupd_core passed 15 GB at a fifth of its first
+# pass with four
+export NUM_CORES = 2
 else
 export CORE_UTILIZATION = 35
 endif
