@@ -27,7 +27,8 @@ set_clock_uncertainty -setup $jitter [get_clocks clk]
 # its input no earlier, so any path from a register in one unit through both units' logic to a
 # register in the other is timed against one period, less the wire between the units, the skew
 # and the jitter. This holds whether or not either side registers the port. The default boundary
-# is mid-cycle. A signal that passes through a unit from an input to an output without a register
+# is mid-cycle. A register output that feeds a long path in the receiving unit can take an earlier
+# boundary (the hash buckets of the ACL update engine). A signal that passes through a unit from an input to an output without a register
 # needs an earlier boundary at that input and a later one at that output, so that the three
 # pieces add up to one period. Those ports are listed in boundary_times by design and port name
 # patterns, as a fraction of the cycle, and a through path left at the default gets no time at
@@ -227,6 +228,8 @@ lappend boundary_times {*}{
   fhd_aupd_*_layout           cmd_range_index*       0.30
   fhd_aupd_*_layout           cmd_tuple*             0.30
   fhd_aupd_*_layout           host_bucket*           0.30
+  fhd_aupd_*_layout           acl_hash_bucket*       0.30
+  fhd_aupd_*_layout           host_hash_bucket*      0.30
   fhd_aupd_*_layout           host_write_row*        0.30
   fhd_aupd_*_layout           mask_bad               0.70
   fhd_aupd_*_layout           mask_busy              0.75
