@@ -28,11 +28,11 @@ set_clock_uncertainty -setup $jitter [get_clocks clk]
 # register in the other is timed against one period, less the wire between the units, the skew
 # and the jitter. This holds whether or not either side registers the port. The default boundary
 # is mid-cycle. A register output that feeds a long path in the receiving unit can take an earlier
-# boundary (the hash buckets of the ACL update engine). A signal that passes through a unit from an input to an output without a register
-# needs an earlier boundary at that input and a later one at that output, so that the three
-# pieces add up to one period. Those ports are listed in boundary_times by design and port name
-# patterns, as a fraction of the cycle, and a through path left at the default gets no time at
-# all and fails timing. Both ends of a signal get the same fraction. One entry covers both where
+# boundary (the hash buckets of the ACL update engine). A signal that passes through a unit from
+# an input to an output without a register needs an earlier boundary at that input and a later
+# one at that output, so that the three pieces add up to one period. Those ports are listed in
+# boundary_times by design and port name patterns, as a fraction of the cycle, and a through path
+# left at the default gets no time at all and fails timing. Both ends of a signal get the same fraction. One entry covers both where
 # the signal has the same name in the wrappers at its two ends, and each end has an entry of its
 # own, qualified by design, where the names differ.
 #
