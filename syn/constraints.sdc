@@ -32,9 +32,9 @@ set_clock_uncertainty -setup $jitter [get_clocks clk]
 # an input to an output without a register needs an earlier boundary at that input and a later
 # one at that output, so that the three pieces add up to one period. Those ports are listed in
 # boundary_times by design and port name patterns, as a fraction of the cycle, and a through path
-# left at the default gets no time at all and fails timing. Both ends of a signal get the same fraction. One entry covers both where
-# the signal has the same name in the wrappers at its two ends, and each end has an entry of its
-# own, qualified by design, where the names differ.
+# left at the default gets no time at all and fails timing. Both ends of a signal get the same
+# fraction. One entry covers both where the signal has the same name in the wrappers at its two
+# ends, and each end has an entry of its own, qualified by design, where the names differ.
 #
 # Every delay is counted from the clock edge at the clock pin of our own register that captures
 # the input or launches the output (its reference pin), not from the ideal clock, so the unit's
