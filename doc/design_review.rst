@@ -61,7 +61,7 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - Low
      - Resolve takes several cycles after the compare (three since the stash is reduced to four candidates while the rows are read), and the latency stays within the limit.
      - ``make synth`` at 360 MHz (see the README for its slack)
-     - Pass before placement: +1,133 ps worst setup slack at the slow corner in ``make synth``
+     - Pass before placement: +705 ps worst setup slack at the slow corner in ``make synth``
    * - An ACL rule of an IPv4 tuple whose mask keeps only protocol and port also matches an IPv6 packet with the same protocol and port, because the masked addresses are zero on both sides. A host route likewise matches an IPv4 key whose padded address equals it.
      - High
      - A tuple's rules, in the memories and in the stash, match only keys of the tuple's family, and a host route matches only IPv6 keys.
@@ -106,17 +106,17 @@ The plan of Figurehead-FIB was reviewed against its requirements before the RTL 
      - High
      - Every memory registers its requests in copies beside each group of at most eight tiles and registers read data per group, with the port multiplexer in front. The lookup latency grows from 40 to 43 cycles, and each trie level keeps three.
      - ``make synth``, outside CI (see the README)
-     - Pass before placement: +1,133 ps at the slow corner in ``make synth`` (was -3,928 ps). No layout has passed (see the README).
+     - Pass before placement: +705 ps at the slow corner in ``make synth`` (was -3,928 ps). The units with tiles are laid out at the reduced size, and of those only fhd_key has passed (see the README).
    * - The 64-entry stash selected its tuple's 312-bit mask through an eight-way multiplexer per entry and was about half of all logic.
      - Medium
      - Each stash entry keeps its own copy of its tuple's mask, written with the entry. The copy stays exact because a mask changes only while its tuple is empty.
      - ``dv/unit/acl`` (mask copies checked), ``make synth`` (stash cell count)
-     - Pass in simulation. The stash synthesizes to 241,160 cells, still the largest module (``make synth``).
+     - Pass in simulation. The stash synthesizes to 258,534 cells, still the largest module (``make synth``).
    * - Every level's next address leaves a count and add and must reach every tile group of the next memory in the same cycle, not only the level-10 pointer into the result memory. At full size level 4 spreads over two groups and the result memory over 22, and once the result pointer takes the 44th cycle no latency is left for the others.
      - Medium
      - The result memory, the widest spread, keeps the 44th cycle for its request (registered pointer). The design guide gives every memory's group count and estimated tile span at full size, and the README's known issues name the request paths that no layout here measures.
      - ``make synth`` at full size, the memory table of the design guide, the README's known issues
-     - Open: ``make synth`` passes before placement on the RTL with skip rows and the registered pointer (+1,133 ps at the slow corner), but no full-size layout exists to measure the wires
+     - Open: ``make synth`` passes before placement on the present RTL (+705 ps at the slow corner), but no full-size layout exists to measure the wires
    * - Node P at level 3 has no prefix and two children, A and a skip row B, and a skip row at level 1 points to P. Deleting the last route under A copies P's child array without A into a fresh block, then merges the chain by rewriting the level-1 skip row to point past P. The copied block is never linked or freed, so churn drains the pool. The merge rule also applied to level-0 roots.
      - Medium
      - A merge does not shrink the emptied node's child array first. A surviving skip row is absorbed, a surviving regular node that shared a block is copied into a fresh one-row block, and roots never merge. Every unlinked block goes through the deferred-free queue.

@@ -48,9 +48,12 @@ make coverage     # line, branch and cover-point coverage of the RTL over the sa
 make formal       # SymbiYosys proofs at small sizes
 make formal-long  # deeper bounded proofs that take longer than CI allows (outside CI)
 make mutants      # the committed RTL mutants, each run on a copy against its test
-make synth        # full-size synthesis with the OpenROAD flow on ASAP7 (outside CI)
-make pnr          # layout of the reduced-size build, or of one unit with FHD_UNIT=res (outside CI)
-make pnr-synth    # the synthesis step of make pnr alone (outside CI)
+make synth        # full-size synthesis with the OpenROAD flow on ASAP7, failing a negative slack
+                  # (outside CI)
+make pnr          # layout of every part at the reduced size, PNR_JOBS (2) at a time, then the
+                  # gate-level checks of the whole reduced netlist, or one part with FHD_UNIT=res
+                  # (outside CI)
+make pnr-synth    # the synthesis step of make pnr alone, failing a negative slack (outside CI)
 make gate         # gate-level reset from unknown state and the smoke and random tests of the whole
                   # reduced netlist, or with FHD_UNIT one unit's netlist in place of its RTL (outside CI)
 make capacity     # route capacity runs at CAPACITY_SCALE percent of the rated tables (outside CI)
@@ -85,33 +88,37 @@ The figures below were measured in this repository's own runs. Each names the ma
 
 ### Synthesis
 
-The unit parts were synthesized by `make pnr-synth` from the RTL of commit b7667b7, which differs from this tree's only in the stash scan's reset of its sampled flags (part aupd_stash_scan). Their slacks were then timed by OpenSTA on those netlists with this tree's `syn/constraints.sdc`, as `scripts/synth_report.sh` times them. Slack in parentheses is the worst setup slack at the slow corner, on data pins before placement.
+Slack in parentheses is the worst setup slack at the slow corner, on data pins before placement, as `scripts/synth_report.sh` times it with `syn/constraints.sdc`. `make synth` and `make pnr-synth` fail a negative slack.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Trie parts at reduced size | under 40,000 cells each, 360 MHz | trie_head 24,918 cells with 12 memory tiles (+280 ps), trie_tail 22,429 with 10 tiles (+386 ps) | `make pnr-synth FHD_UNIT=trie_head` and likewise |
-| Allocator at reduced size | under 40,000 cells, 360 MHz | 44,557 cells with 11 register file macros (80,286 before its register files), worst setup slack +11 ps, total negative slack 0 | `make pnr-synth FHD_UNIT=alloc` |
-| Route update engine parts at reduced size | under 40,000 cells each, 360 MHz | rupd_seq 32,117 (-839 ps), rupd_walk 10,095 (+23 ps), rupd_skip 8,464 (-29 ps), rupd_ports 17,089 (-534 ps), rupd_blocks 3,973 (-19 ps). The negative slacks of rupd_seq and rupd_ports are chains from a bank acknowledge to the command publish and to the allocator, which `syn/constraints.sdc` names, and those of rupd_skip and rupd_blocks are port paths that lost their margin to the 50 ps skew charge. The whole engine through `syn/fhd_rupd_layout.sv` does not synthesize at this RTL, because Yosys finds two drivers on every bit of `mem_ack`, `mem_rvalid` and `mem_rdata` (the allocator interface port of `u_blocks` and the link outputs of `u_ports`) | `make pnr-synth FHD_UNIT=rupd_seq` and likewise |
-| ACL and ACL update parts at reduced size | under 40,000 cells each, 360 MHz | acl_lookup 17,869 (+348 ps), acl_stash 32,167 (+5 ps), aupd_rows 39,629 (+35 ps), aupd_path 31,775 (+25 ps), aupd_core 13,124 (-1,123 ps), aupd_stash_scan 4,436 (+269 ps). The negative slack of aupd_core is in chains from the fence, a bank acknowledge and the stash acknowledge to the command publish and the bank requests, which `syn/constraints.sdc` names | `make pnr-synth FHD_UNIT=acl_lookup` and likewise |
-| Whole reduced-size build | 360 MHz | 343,207 cells with 40 macros, worst setup slack +1,140 ps, on the RTL before the merging allocator, the stash read port and the skip-row bound | `make pnr-synth` |
-| Whole full-size build | 360 MHz | 800,796 cells with 619 macros, worst setup slack +1,133 ps, 2 h 1 min and 3.0 GB, on the same earlier RTL | `make synth` |
+| Whole full-size build | 360 MHz | 777,763 cells with 662 macros (587 fakeram7_2048x39, 64 fakeram7_256x256, 11 fakeregfile_32x46), worst setup slack +705 ps and no negative slack, in 40 min 44 s and 3.1 GB, commit 5f900a0. The ACL stash is 258,534 cells of it | `make synth` |
+| ACL and ACL update parts at reduced size | under 40,000 cells each, 360 MHz | acl_lookup 17,869 with 8 memory tiles (+348 ps, commit b7667b7), acl_stash 32,167 (+200 ps), aupd_rows 38,585 (+180 ps), aupd_path 32,400 (+167 ps), aupd_core 13,264 (+171 ps), aupd_stash_scan 4,451 (+269 ps). The ACL update figures are of the RTL with the registered publish, before the hash buckets took their early boundary in `syn/constraints.sdc`, which gives their receiving paths more time | `make pnr-synth FHD_UNIT=aupd_core` and likewise |
+| Route update engine parts at reduced size | under 40,000 cells each, 360 MHz | rupd_seq 32,117 (-839 ps), rupd_walk 10,095 (+23 ps), rupd_skip 8,464 (-29 ps), rupd_ports 17,089 (-534 ps), rupd_blocks 2,000 (-19 ps), commit 33dd8c5. The negative slacks of rupd_seq and rupd_ports are chains from a bank acknowledge to the command publish and to the allocator, which `syn/constraints.sdc` names, and those of rupd_skip and rupd_blocks are port paths that lost their margin to the 50 ps skew charge | `make pnr-synth FHD_UNIT=rupd_seq` and likewise |
+| Allocator at reduced size | under 40,000 cells, 360 MHz | 44,557 cells with 11 register file macros (+11 ps), commit 33dd8c5 | `make pnr-synth FHD_UNIT=alloc` |
+| Trie parts at reduced size | under 40,000 cells each, 360 MHz | trie_head 24,918 cells with 12 memory tiles (+280 ps), trie_tail 22,429 with 10 tiles (+386 ps), commit b7667b7 | `make pnr-synth FHD_UNIT=trie_head` and likewise |
+| Whole reduced-size build | 360 MHz | 338,085 cells with 51 macros (2 fakeram7_2048x39, 38 fakeram7_256x256, 11 fakeregfile_32x46), worst setup slack +714 ps and no negative slack, commit 5f900a0 | `make pnr-synth` |
 
 The slack figures of `make synth` and `make pnr-synth` leave out every path from `rst_n`, which `scripts/synth_report.sh` declares a false path because before placement that net reaches every register unbuffered. Because `rst_n` is a synchronous reset with no register inside the block, its release must reach every flip-flop within one cycle, and no layout times that network at full size.
 
 ### Layout
 
-Each unit is laid out at the reduced size through its flat-port wrapper, at 360 MHz, from the one `syn/config.mk` and `syn/constraints.sdc`. Tiles and flip-flops share one clock tree. Cells are counted after synthesis.
+The whole reduced-size block is far past 40,000 cells, so `make pnr` lays it out unit by unit at the reduced size, each unit through its flat-port wrapper (`syn/fhd_<part>_layout.sv`), from the one `syn/config.mk` and `syn/constraints.sdc`, at 360 MHz. fhd_trie, fhd_acl, fhd_aupd and fhd_rupd are laid out in parts: `trie_head` and `trie_tail`, `acl_lookup` and `acl_stash`, `aupd_rows`, `aupd_path`, `aupd_core` and `aupd_stash_scan`, and `rupd_walk`, `rupd_skip`, `rupd_seq`, `rupd_ports` and `rupd_blocks`. fhd_res, fhd_ctl, fhd_key and fhd_alloc are laid out whole. The wrappers of the parts repeat the wiring of their units. After the 17 layouts, `make pnr` synthesizes the whole reduced block and runs `make gate` on its netlist. It fails if any layout or the gate-level checks fail, and it lists each part's verdict. Tiles and flip-flops share one clock tree in each unit. Cells are counted after synthesis.
 
-Every port is timed against a boundary time within the cycle that the units at both of its ends share: mid-cycle, or the fraction that `syn/constraints.sdc` lists for a signal that passes through a unit without a register. Each side also allows 60 ps of wire between the units and charges 50 ps of clock skew, on the setup and the hold side, and every path holds back 20 ps of jitter for setup. A path from a register in one unit through both units' logic to a register in the other is therefore timed against one period. `make pnr` fails a unit whose registers that meet a port are clocked more than 40 ps from their mean, so the clock arrivals at the two registers of a port path stay within the 100 ps that the two skew charges allow when the top level balances the units' mean arrivals below to within 20 ps at both corners.
+Every port is timed against a boundary time within the cycle that the units at both of its ends share: mid-cycle, or the fraction that `syn/constraints.sdc` lists for a signal that passes through a unit without a register or feeds a long path behind one. Each side also allows 60 ps of wire between the units and charges 50 ps of clock skew, on the setup and the hold side, and every path holds back 20 ps of jitter for setup. A path from a register in one unit through both units' logic to a register in the other is therefore timed against one period. `make pnr` fails a unit whose registers that meet a port are clocked more than 40 ps from their mean, so the clock arrivals at the two registers of a port path stay within the 100 ps that the two skew charges allow when the top level balances the units' mean arrivals below to within 20 ps at both corners.
 
-| Unit | Cells (tiles) | Die (um) | Unrouted nets | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | Clock arrival at the port registers, WC / BC (ps) | Run | Target |
+| Part | Cells (tiles) | Die (um) | Unrouted nets | DRC | Setup WC / BC (ps) | Hold WC / BC (ps) | Clock arrival at the port registers, WC / BC (ps) | Run | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| fhd_res | 8,797 (9) | 206 x 194 | 0 of 20,810 | 0 | +13.3 / +172.8 | +41.7 / +6.2 | 257.7 to 335.0, mean 299.7 / 168.0 to 226.5, mean 194.3 | 1,874 s, 9.3 GB, commit 843fdbb | `make pnr FHD_UNIT=res`: failed, because the port registers reach 42.0 ps before their mean at the slow corner, over the 40 ps allowed |
-| fhd_ctl | 15,910 (0) | 81 x 81 | 0 of 19,089 | 0 | +12.7 / +175.5 | +62.0 / +13.4 | 179.4 to 200.6, mean 188.8 / 107.5 to 122.5, mean 114.6 | 1,199 s, 6.7 GB, commit 962055c | `make pnr FHD_UNIT=ctl` |
-| fhd_key | 16,302 (1) | 70 x 184 | 0 of 23,161 | 0 | +270.1 / +439.1 | +74.2 / +15.3 | 204.3 to 256.5, mean 225.5 / 126.0 to 174.1, mean 146.6 | 1,909 s, 8.3 GB, commit 185610d | `make pnr FHD_UNIT=key` |
-| acl_lookup | 17,869 (8) | 180 x 194 | | | | failed in clock tree synthesis under earlier port budgets (833 ps outside the unit, no skew): hold repair stopped at its limit after 5,583 buffers, worst hold -223.1 ps (total -13,527 ps) at the rule ID alignment registers | | 24 min, 0.9 GB | `make pnr FHD_UNIT=acl_lookup` |
+| fhd_ctl | 15,910 (0) | 81 x 81 | 0 of 19,089 | 0 | +12.7 / +175.5 | +62.0 / +13.4 | 179.4 to 200.6, mean 188.8 / 107.5 to 122.5, mean 114.6 | 4,335 s, 6.6 GB, commit 569666c | `make pnr FHD_UNIT=ctl`: passed |
+| fhd_key | 16,302 (1) | 70 x 184 | 0 of 23,161 | 0 | +270.1 / +439.1 | +74.2 / +15.3 | 204.3 to 256.5, mean 225.5 / 126.0 to 174.1, mean 146.6 | 3,672 s, 8.7 GB, commit e6d3cbd | `make pnr FHD_UNIT=key`: passed |
+| fhd_res | 8,797 (9) | 206 x 194 | 0 of 18,897 | 0 | +18.9 / +179.8 | +28.2 / +3.1 | 257.3 to 346.1, mean 294.8 / 146.7 to 205.1, mean 168.7 | 3,163 s, 9.5 GB, commit 1021d14 | `make pnr FHD_UNIT=res`: failed, because the port registers reach 51.3 ps after their mean at the slow corner, over the 40 ps allowed |
+| aupd_stash_scan | 4,451 (0) | 45 x 45 | 0 of 7,878 | 0 | +90.9 / +310.6 | +65.7 / +15.1 | 128.8 to 134.9, mean 131.9 / 72.7 to 79.0, mean 76.0 | 933 s, 3.2 GB, commit e6d3cbd | `make pnr FHD_UNIT=aupd_stash_scan`: passed |
+| aupd_path | 32,400 (0) | 113 x 113 | 0 of 31,203 | 0 | -8.5 / +186.6 | +66.3 / +22.6 | 218.7 to 249.6, mean 233.6 / 134.0 to 158.5, mean 146.4 | 5,526 s, 11.2 GB, commit e6d3cbd | `make pnr FHD_UNIT=aupd_path`: failed on setup at the slow corner, from the input `host_hash_bucket` (then timed from mid-cycle) through the search's bucket compare |
+| acl_stash | 32,167 (0) | | | | | | | 3,832 s, commit e6d3cbd | `make pnr FHD_UNIT=acl_stash`: stopped in detailed routing, where the machine ended the router for memory at 13.5 GB in its second pass (10,655 violations after the first), while another layout ran beside it |
+| acl_lookup | 17,869 (8) | 180 x 194 | | | | | | 3,521 s, commit 1021d14 | `make pnr FHD_UNIT=acl_lookup`: failed in global routing with 44 overflows (M4, M6), after hold repair inserted 11,828 buffers |
+| aupd_core | 13,264 (0) | 190 x 190 | | | | | | commit e6d3cbd | `make pnr FHD_UNIT=aupd_core`: stopped in detailed routing, where the router passed 15 GB at a fifth of its first pass with four threads and the machine ended it for memory |
 
-The `syn/constraints.sdc` of the commits named differs from this tree's only in comments and in boundary entries that match no port of these three units, and their RTL of these units is this tree's. fhd_res is the third attempt under these constraints: the first stopped in clock tree synthesis at the tool's buffer limit for hold repair, and the second (commit 185610d, before its hold margin of 30 ps) ended with hold -0.06 ps at the fast corner and its port registers 41.9 ps before their mean at the slow corner. Commit 962055c lacks the raised buffer limit of timing repair (`syn/fhd_repair.tcl`), which the control unit's run did not reach (2,331 buffers in hold repair). The clock arrival figures are the insertion delays of each unit's own tree, from its clock pin to the register clock pins, which an integrator balances. The other parts (trie_head, trie_tail, acl_stash, the four fhd_aupd parts, the five fhd_rupd parts and fhd_alloc) have wrappers but no finished layout (see the known issues).
+The constraints and configuration of the commits named differ from this tree's only in entries that match no port or setting of that part, except where the known issues say otherwise, and the RTL of each part is this tree's. The clock arrival figures are the insertion delays of each unit's own tree, from its clock pin to the register clock pins, which an integrator balances. The other parts (trie_head, trie_tail, aupd_rows, the five fhd_rupd parts and fhd_alloc) have not been laid out, and plain `make pnr` has not been run to its end (see the known issues).
 
 ### Formal jobs
 
@@ -149,17 +156,17 @@ The first ten run in `make formal`, the rest in `make formal-long`. Each propert
 Each line is a failing check, a missed target, or a part not yet built.
 
 - The full-scale capacity runs used table seed 1 only. Seeds 2 and 3 ran only in the testbench's replay of the allocator, which finishes every release before the next command. The churn draws one delete and one insert at a time from the live and spare routes.
-- Allocator area: fhd_alloc is 44,557 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which a unit must be split for layout. That is the second attempt: the first merging allocator was 80,339 cells of flip-flop list heads and reserve addresses, and moving them into one register file per pool, a constant class table and narrower captured tags brought it to 44,557. The deferred-free queues, about 740 cells in each of 12 pools, are the next part to shrink. fhd_alloc has not been laid out.
+- Allocator area: fhd_alloc is 44,557 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which the other units were split for layout, and `make pnr` lays it out whole. Moving its list heads and reserve addresses into one register file per pool brought it down from 80,339 cells. A split into two parts (the steering, answer mux, level 0 and levels 1 to 5, against levels 6 to 10 and the result pool, 21,514 and 22,831 cells) was synthesized outside the repository and missed timing by 122 and 137 ps before placement, because a pool's acknowledge and its start flag then cross a third boundary on the way to the answer mux, so it was not kept. fhd_alloc has not been laid out.
 - The full-scale capacity runs above used the allocator before its register files. The register-file version is meant to hand out the same blocks in the same cycles. A trace of every bank request, grant and POOL_FREE change was identical between the two over the allocator unit bench (seed 1, 20,000 operations) and the 16 reduced-bench runs of the merge tests, which is a comparison by simulation and not a proof, and the trace module is not part of the repository.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
-- Layout: fhd_ctl and fhd_key lay out clean at both corners under the port budgets and skew charge of `syn/constraints.sdc`. fhd_res misses after three attempts: its best layout routes every net with no DRC violation and no negative slack at either corner (+13.3 ps setup at the slow corner, +6.2 ps hold at the fast corner), but its port registers are clocked from 257.7 to 335.0 ps at the slow corner, 42.0 ps before their mean of 299.7 ps, over the 40 ps that the skew charge leaves each unit. Its tree spreads the port registers over 77 ps at the slow corner, against 52 ps in fhd_key and 21 ps in fhd_ctl, and no clock tree setting was tried to narrow it. The first attempt at acl_lookup, under earlier port budgets that gave every port 833 ps outside the unit and no skew, failed in clock tree synthesis, where hold repair reached its buffer limit with the rule ID alignment registers still 223 ps short of hold. Its cause (the clock of the eight tiles against that of the registers they feed) has not been looked into. Not laid out yet: the two halves of fhd_trie (`trie_head`, `trie_tail`), the stash part of fhd_acl (`acl_stash`), the four parts of fhd_aupd (`aupd_rows`, `aupd_path`, `aupd_core`, `aupd_stash_scan`), the five parts of fhd_rupd and fhd_alloc. Each unit takes about 50 to 80 minutes and 9 to 11 GB here. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers repeat wiring from their units; they were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch), and that comparison is not in CI.
-- Port budgets not met before placement: under `syn/constraints.sdc`, aupd_core (-1,123 ps), rupd_seq (-839 ps), rupd_ports (-534 ps), rupd_skip (-29 ps) and rupd_blocks (-19 ps) have negative slack (see Synthesis). The chains that the constraints' comment lists (a bank or stash acknowledge to an update engine's command publish, the ACL fence to the bank and stash writes, a bank acknowledge through rupd_ports to the allocator) cross up to four unit boundaries without a register, and the wire, skew and jitter allowances of the crossings alone leave them less than one period. They need a register in the RTL, and no layout of those parts can pass until then. The whole reduced and full-size builds time these paths as one piece, but neither has been synthesized since the route engine was split.
-- Many ports of aupd_core (5,659 of 8,088), rupd_ports (8,090 of 15,706) and fhd_alloc (3,419 of 4,504) meet no live register inside their part, so their delays are counted from the fallback reference register, whose clock arrival after clock tree synthesis need not match that of the registers at the ends of their paths. No layout of those parts exists yet.
-- `syn/fhd_rupd_layout.sv`, the whole route engine behind flat ports, does not synthesize in `make pnr-synth` (hierarchical synthesis), which finds two drivers on every bit of `mem_ack`, `mem_rvalid` and `mem_rdata` (the allocator interface port of `u_blocks` and the link outputs of `u_ports`). A flattened elaboration of the same wrapper with `syn/elab.tcl` finds no multiply driven net, and `make elab` of fhd_top passes. Whether the whole-block synthesis meets the same error has not been checked.
+- Layout: fhd_ctl, fhd_key and aupd_stash_scan lay out clean at both corners (see Layout), and plain `make pnr` fails, because the other parts fail or have not been run. fhd_res misses its clock arrival spread after five attempts (one of them ended by the machine for memory in detailed routing): its last layout routes every net with no DRC violation and no negative slack, but its port registers are clocked up to 51.3 ps after their mean at the slow corner, over the 40 ps allowed (the best, commit 843fdbb with the earlier clock tree settings, reached 42.0 ps before the mean). The clock tree of the units with tiles now places its branch buffers without regard to the tiles and lets detailed placement move them into the nearest channel (`FHD_TILE_CTS_ARGS` in `syn/config.mk`), because the tile-aware legalizer had moved buffers about 120 um from their loads. In placement-based estimates this narrowed the flip-flop spread of acl_lookup from 424 to 94 ps at the slow corner and its worst hold before repair from -285 to -44 ps, but it leaves about 50 ps of spread among the port registers in the 11 um band of rows above the tiles, where the pins of the top edge meet them. A floorplan that gives those registers more room was not tried. acl_lookup, the second attempt, passed clock tree synthesis and hold repair (11,828 buffers) but failed global routing with 44 overflows. aupd_path missed setup by 8.5 ps at the slow corner on a path from `host_hash_bucket`, which leaves the core from a register and was timed from mid-cycle; the hash buckets now take an early boundary, and aupd_path has not been laid out again since. aupd_core ran out of the machine's memory in detailed routing with four threads, and the ACL update row store and core parts now route on two threads, which no layout has tried. acl_stash was ended for memory too, at 13.5 GB in the second pass of detailed routing beside another layout, after a first pass that left 10,655 violations, so its stash muxes may be congested at this die size. Not laid out yet: `trie_head`, `trie_tail`, `aupd_rows`, the five parts of fhd_rupd and fhd_alloc. Each part takes about 50 to 95 minutes and 7 to 11 GB here, and two at a time is the most the machine's memory allows. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch) before the ACL update engine's registered publish, and that comparison is not in CI.
+- Port budgets not met before placement: under `syn/constraints.sdc`, rupd_seq (-839 ps), rupd_ports (-534 ps), rupd_skip (-29 ps) and rupd_blocks (-19 ps) have negative slack (see Synthesis), so `make pnr-synth` fails them and no layout of those parts can pass. The chains that the constraints' comment lists (a bank acknowledge through rupd_ports and the sequencer to the command publish, and to the allocator) cross up to four unit boundaries without a register, and the wire, skew and jitter allowances of the crossings alone leave them less than one period. They need a register in the RTL. The ACL update engine's chains have one (its fence copy, its publish and configuration writes, its search masks and its bucket indices are registered), and its parts now have +167 to +180 ps.
+- Many ports of aupd_core (5,659 of 8,086), rupd_ports (8,090 of 15,706) and fhd_alloc (3,419 of 4,504) meet no live register inside their part, so their delays are counted from the fallback reference register, whose clock arrival after clock tree synthesis need not match that of the registers at the ends of their paths. No finished layout of those parts exists yet.
+- `syn/fhd_rupd_layout.sv`, the whole route engine behind flat ports, has no boundary entries of its own in `syn/constraints.sdc`, so its through paths are timed from mid-cycle and it is not a layout part. Hierarchical synthesis had found two drivers on every bit of the allocator's memory link (the interface port of `u_blocks` and the link outputs of `u_ports`), which stopped `make synth` and `make pnr`. The block keeper now takes the block requests alone, and `make elab` checks drivers across module ports as hierarchical synthesis sees them. The hierarchical check of `syn/fhd_rupd_layout.sv` was run with Yosys on its own (no problem found), but `make pnr-synth FHD_UNIT=rupd` was not run on this tree.
 - Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 5, two groups over 15 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 171 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists.
 - The reset network is not timed at full size, because the synthesis slack leaves out the paths from `rst_n` and no full-size layout exists.
-- Synthesis of the whole block, reduced or full size, has not run since the merging allocator, the stash read port, the skip-row bound, the allocator's register files and the split of the route engine. The full-size build with its register file macros is checked by `make elab` only. The last full-size synthesis took 2 h 1 min of wall time.
-- Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, only on seed 1 of smoke and random, and on the RTL before the merging allocator. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL.
+- `make pnr` runs the gate-level checks of the whole reduced netlist after its layouts. They were run on their own here (`make pnr-synth` and `make gate`, commit 5f900a0) and passed: the netlist left reset from X in Icarus with every control output known, and ran smoke (5,225 checks) and random seed 1 (226,031 checks) with no failure.
+- Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, only on seed 1 of smoke and random. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL.
 - Formal, route fence: `fhd_rupd_fence_long` reaches depth 44, where a split and a merge into a regular node publish, but a merge through a surviving ancestor was not reached, and the two deep route jobs last ran before the route engine was split into modules (`fhd_rupd_fence` in CI runs on the split engine).
 - Formal, ACL findability through a cuckoo move: `fhd_aupd_pair_findable_long` passes at depth 36 in one abc bmc3 run (2,711 s, from a copy of the job that differs only in file paths). Step 35 is the earliest step at which the move's last write can take effect, so the bound holds the whole move only when no grant is withheld; a move stretched by withheld grants, moves of two steps and commands after the first are not covered. A copy with a planted fault (the move writes an empty slot) failed at step 35, so the run is not vacuous. abc pdr gave no unbounded result in 1,488 s. At the `FHD_FORMAL` sizes the depth-40 move proof did not complete and `fhd_aupd_reach_long` gave no result in an hour. The three move and spill cover jobs last ran before the stash read port.
 - Formal, allocator: merging is proved only to depth 22, in separate runs of `fhd_alloc_own_merge_long` (steps 0 to 20 in one run, 20, 21 and 22 each alone), which reaches the first merge with the block below (step 20) but not the merge both ways (step 45) or the bump lowering (step 57); those are covers. No unbounded proof was reached, and `fhd_alloc_own_long` stopped at step 14. The ownership harness assumes legal requests, one at a time, and no other writer of the pool memory.
@@ -173,7 +180,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - A command that hangs is reported only after 200,000 cycles by `wait_commands`.
 - One run of alloc_reserve_merge aborted in the simulator with `free(): invalid pointer` while a string built by a conditional expression was passed to a task. Holding the string in a variable avoided it; the cause was not found.
 - An ACL insert or delete among stash rules that collide in both buckets confirms them one per cycle with a single key comparator, so it takes up to about 64 cycles longer.
-- Area: the stash (`fhd_acl_stash`, 241,160 cells at full size before its read port) was 30 percent of the block and has not been synthesized at full size since.
+- Area: the stash (`fhd_acl_stash`, 258,534 cells at full size in `make synth`) is a third of the block's cells.
 - ACL occupancy target missed for IPv4 and IPv6. Over draws 1 to 1,000 in the reference model, the first stash spill of the eight IPv4 tuples comes at 83.06 percent at the lowest (draws 174 and 546) and at 86.69 percent on average, with 44 draws under 85 percent. That of the four IPv6 tuples comes at 83.40 percent at the lowest (draw 234) and at 87.21 percent on average, with 22 draws under 85 percent. `unit_aupd_occupancy_v4` and `unit_aupd_occupancy_v6` check each family's lowest figure and are listed in `dv/tests/known_issues.txt`. In CI only draw 1 runs against the block. Draws 174 and 234 were run against the block outside CI (`make -C dv/unit/aupd run SEEDS=174 FILL_SEEDS=174`, and likewise for 234), where each spills at the same insert as in the model with every insert of both families placed as in the model, and each of these runs fails its own occupancy check. On both draws a search bounded only by the table finds a path of 8 moves, so these spills come from the bound of 64 buckets per list. A longer search alone would still miss the target, because with lists as long as a way (`make -C dv/unit/aupd_occupancy run FAMILY=v4 SEARCH_LIST=640`, and likewise for v6) 3 IPv4 draws (lowest 84.27 percent, draw 718) and 1 IPv6 draw (84.65 percent, draw 365) still spill under 85 percent, so the number of rows per tuple limits the figure as well as the search.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows.
