@@ -25,7 +25,7 @@ coverage_off -file "*rtl/fhd_trie_count.sv" -lines 17-36  // starts: function au
 // encoding that has no arm of its own
 coverage_off -file "*rtl/fhd_alloc_list.sv" -lines 422  // starts: default: state <= S_IDLE;
 coverage_off -file "*rtl/fhd_alloc_node.sv" -lines 693  // starts: default: state <= NODE_IDLE;
-coverage_off -file "*rtl/fhd_aupd_seq.sv" -lines 334-336  // starts: default: begin
+coverage_off -file "*rtl/fhd_aupd_seq.sv" -lines 375-377  // starts: default: begin
 coverage_off -file "*rtl/fhd_ctl_disp.sv" -lines 77  // starts: default: state <= DISP_IDLE;
 coverage_off -file "*rtl/fhd_ctl_regs.sv" -lines 137  // starts: default: state <= AXIL_IDLE;
 coverage_off -file "*rtl/fhd_rupd_copy.sv" -lines 105  // starts: default: state <= C_IDLE;
