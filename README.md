@@ -80,11 +80,11 @@ The figures below were measured in this repository's own runs. Each names the ma
 | Full rated table in prefix order, 327,680 routes | no refusal | no refusal: 262,144 IPv4 and 65,536 IPv6 routes stored, words in use equal to the canonical trie in all 12 pools, 2,000 spot lookups checked against the model, 7,129,877 checks passed. Bulk load without lookup traffic, mean 205.7 and max 874 execution cycles per command, 11,956 s of simulation | `make capacity` (capacity_full) |
 | Random-order load of 90 percent of the rated table, 294,912 inserts | no refusal | no refusal: 235,930 IPv4 and 58,982 IPv6 routes stored, words in use equal to the canonical trie in all 12 pools, 2,000 spot lookups checked against the model. Without lookup traffic, mean 203.0 and max 859 execution cycles per command | `make capacity` (capacity_churn) |
 | Churn after that load, 32,768 delete and insert pairs at full lookup load | no refusal | no refusal: 65,536 commands while 13,217,010 lookups were accepted in as many ready cycles, update time mean 242.0 and max 842 cycles (inserts that split a skip row mean 125.3, max 184; deletes that merged a chain mean 100.8, max 149), words in use equal to the canonical trie in all 12 pools, 2,000 lookups checked against the model after it, 7,982,170 checks in the whole run, 13,915 s of simulation | `make capacity` (capacity_churn) |
-| Line and branch coverage of the RTL | 90% each | line 96.4% (624 of 647), branch 97.4% (855 of 878), every cover point bin hit, in the clean-clone run below | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | line 96.5% (628 of 651), branch 97.4% (859 of 882), every cover point bin hit, in the clean-clone run below | `make coverage` |
 | Formal proofs | | 10 jobs in CI pass: 3 unbounded, 4 bounded at depths 12 to 68 and 3 covers; 13 jobs outside CI (see below) | `make formal` |
 | RTL mutants | every row killed or waived, at most two waived | 38 rows: 37 killed, and m41 waived as an equivalent fault (see the known issues), in the clean-clone run below | `make mutants` |
 | Deliberate test bugs for the result-order checks | every one caught | 4 of 4 caught when last run, not rerun on the current RTL | `make planted` |
-| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 38 min 21 s on commit 937d86b, on an otherwise idle machine: lint 284 s, elab 527 s (two Yosys processes), formal 328 s (10 jobs), the route update bench build 802 s, test 2,295 s (87 runs on the coverage builds, 85 passed and unit_aupd_occupancy_v4 and unit_aupd_occupancy_v6 failed as listed known issues), the coverage report 6 s and mutants 2,033 s (38 rows). The aim of 30 minutes is missed in this run | `bash .ci/run` |
+| CI run on a clean clone | 120 minutes, aim 30 | all six targets passed in 36 min 39 s on commit 33b7e4d, beside a layout: lint 149 s, elab 727 s (two Yosys processes), formal 344 s (10 jobs), the route update bench build 608 s, test 2,193 s (94 runs on the coverage builds with 4 jobs, 92 passed and unit_aupd_occupancy_v4 and unit_aupd_occupancy_v6 failed as listed known issues), the coverage report 6 s and mutants 1,872 s (38 rows). The aim of 30 minutes is missed in this run | `bash .ci/run` |
 
 ### Synthesis
 
@@ -113,7 +113,7 @@ Every port is timed against a boundary time within the cycle that the units at b
 | fhd_key | 16,302 (1) | 70 x 184 | 0 of 23,161 | 0 | +270.1 / +439.1 | +74.2 / +15.3 | 204.3 to 256.5, mean 225.5 / 126.0 to 174.1, mean 146.6 | 3,672 s, 8.7 GB, commit e6d3cbd | `make pnr FHD_UNIT=key`: passed |
 | fhd_res | 8,797 (9) | 206 x 194 | 0 of 18,897 | 0 | +18.9 / +179.8 | +28.2 / +3.1 | 257.3 to 346.1, mean 294.8 / 146.7 to 205.1, mean 168.7 | 3,163 s, 9.5 GB, commit 1021d14 | `make pnr FHD_UNIT=res`: failed, because the port registers reach 51.3 ps after their mean at the slow corner, over the 40 ps allowed |
 | aupd_stash_scan | 4,451 (0) | 45 x 45 | 0 of 7,878 | 0 | +90.9 / +310.6 | +65.7 / +15.1 | 128.8 to 134.9, mean 131.9 / 72.7 to 79.0, mean 76.0 | 933 s, 3.2 GB, commit e6d3cbd | `make pnr FHD_UNIT=aupd_stash_scan`: passed |
-| aupd_path | 32,400 (0) | 113 x 113 | 0 of 31,203 | 0 | -8.5 / +186.6 | +66.3 / +22.6 | 218.7 to 249.6, mean 233.6 / 134.0 to 158.5, mean 146.4 | 5,526 s, 11.2 GB, commit e6d3cbd | `make pnr FHD_UNIT=aupd_path`: failed on setup at the slow corner, from the input `host_hash_bucket` (then timed from mid-cycle) through the search's bucket compare |
+| aupd_path | 32,400 (0) | 113 x 113 | 0 of 30,848 | 0 | +26.3 / +185.8 | +65.4 / +23.0 | 196.7 to 250.2, mean 234.5 / 126.9 to 159.5, mean 147.0 | 7,901 s, 11.0 GB, commit 5f900a0 | `make pnr FHD_UNIT=aupd_path`: passed. The first attempt (commit e6d3cbd) missed setup by 8.5 ps at the slow corner on a path from `host_hash_bucket`, then timed from mid-cycle |
 | acl_stash | 32,167 (0) | | | | | | | 3,832 s, commit e6d3cbd | `make pnr FHD_UNIT=acl_stash`: stopped in detailed routing, where the machine ended the router for memory at 13.5 GB in its second pass (10,655 violations after the first), while another layout ran beside it |
 | acl_lookup | 17,869 (8) | 180 x 194 | | | | | | 3,521 s, commit 1021d14 | `make pnr FHD_UNIT=acl_lookup`: failed in global routing with 44 overflows (M4, M6), after hold repair inserted 11,828 buffers |
 | aupd_core | 13,264 (0) | 190 x 190 | | | | | | commit e6d3cbd | `make pnr FHD_UNIT=aupd_core`: stopped in detailed routing, where the router passed 15 GB at a fifth of its first pass with four threads and the machine ended it for memory |
@@ -159,7 +159,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - Allocator area: fhd_alloc is 44,557 cells at reduced size (`make pnr-synth FHD_UNIT=alloc`), over the 40,000 at which the other units were split for layout, and `make pnr` lays it out whole. Moving its list heads and reserve addresses into one register file per pool brought it down from 80,339 cells. A split into two parts (the steering, answer mux, level 0 and levels 1 to 5, against levels 6 to 10 and the result pool, 21,514 and 22,831 cells) was synthesized outside the repository and missed timing by 122 and 137 ps before placement, because a pool's acknowledge and its start flag then cross a third boundary on the way to the answer mux, so it was not kept. fhd_alloc has not been laid out.
 - The full-scale capacity runs above used the allocator before its register files. The register-file version is meant to hand out the same blocks in the same cycles. A trace of every bank request, grant and POOL_FREE change was identical between the two over the allocator unit bench (seed 1, 20,000 operations) and the 16 reduced-bench runs of the merge tests, which is a comparison by simulation and not a proof, and the trace module is not part of the repository.
 - Level 0 has no spare row at the rated table: every one of the 2,048 roots is in use once every VRF and family holds a route.
-- Layout: fhd_ctl, fhd_key and aupd_stash_scan lay out clean at both corners (see Layout), and plain `make pnr` fails, because the other parts fail or have not been run. fhd_res misses its clock arrival spread after five attempts (one of them ended by the machine for memory in detailed routing): its last layout routes every net with no DRC violation and no negative slack, but its port registers are clocked up to 51.3 ps after their mean at the slow corner, over the 40 ps allowed (the best, commit 843fdbb with the earlier clock tree settings, reached 42.0 ps before the mean). The clock tree of the units with tiles now places its branch buffers without regard to the tiles and lets detailed placement move them into the nearest channel (`FHD_TILE_CTS_ARGS` in `syn/config.mk`), because the tile-aware legalizer had moved buffers about 120 um from their loads. In placement-based estimates this narrowed the flip-flop spread of acl_lookup from 424 to 94 ps at the slow corner and its worst hold before repair from -285 to -44 ps, but it leaves about 50 ps of spread among the port registers in the 11 um band of rows above the tiles, where the pins of the top edge meet them. A floorplan that gives those registers more room was not tried. acl_lookup, the second attempt, passed clock tree synthesis and hold repair (11,828 buffers) but failed global routing with 44 overflows. aupd_path missed setup by 8.5 ps at the slow corner on a path from `host_hash_bucket`, which leaves the core from a register and was timed from mid-cycle; the hash buckets now take an early boundary, and aupd_path has not been laid out again since. aupd_core ran out of the machine's memory in detailed routing with four threads, and the ACL update row store and core parts now route on two threads, which no layout has tried. acl_stash was ended for memory too, at 13.5 GB in the second pass of detailed routing beside another layout, after a first pass that left 10,655 violations, so its stash muxes may be congested at this die size. Not laid out yet: `trie_head`, `trie_tail`, `aupd_rows`, the five parts of fhd_rupd and fhd_alloc. Each part takes about 50 to 95 minutes and 7 to 11 GB here, and two at a time is the most the machine's memory allows. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch) before the ACL update engine's registered publish, and that comparison is not in CI.
+- Layout: fhd_ctl, fhd_key, aupd_path and aupd_stash_scan lay out clean at both corners (see Layout), and plain `make pnr` fails, because the other parts fail or have not been run. fhd_res misses its clock arrival spread after five attempts (one of them ended by the machine for memory in detailed routing): its last layout routes every net with no DRC violation and no negative slack, but its port registers are clocked up to 51.3 ps after their mean at the slow corner, over the 40 ps allowed (the best, commit 843fdbb with the earlier clock tree settings, reached 42.0 ps before the mean). The clock tree of the units with tiles now places its branch buffers without regard to the tiles and lets detailed placement move them into the nearest channel (`FHD_TILE_CTS_ARGS` in `syn/config.mk`), because the tile-aware legalizer had moved buffers about 120 um from their loads. In placement-based estimates this narrowed the flip-flop spread of acl_lookup from 424 to 94 ps at the slow corner and its worst hold before repair from -285 to -44 ps, but it leaves about 50 ps of spread among the port registers in the 11 um band of rows above the tiles, where the pins of the top edge meet them. A floorplan that gives those registers more room was not tried. acl_lookup, the second attempt, passed clock tree synthesis and hold repair (11,828 buffers) but failed global routing with 44 overflows. aupd_path passed on its second attempt, once the hash buckets, which leave the core from registers, took an early boundary. aupd_core ran out of the machine's memory in detailed routing with four threads, and the ACL update row store and core parts now route on two threads, which no layout has tried. acl_stash was ended for memory too, at 13.5 GB in the second pass of detailed routing beside another layout, after a first pass that left 10,655 violations, so its stash muxes may be congested at this die size. Not laid out yet: `trie_head`, `trie_tail`, `aupd_rows`, the five parts of fhd_rupd and fhd_alloc. Each part takes about 50 to 95 minutes and 7 to 11 GB here, and two at a time is the most the machine's memory allows. The `aupd_rows` and `aupd_core` parts have about 8,100 ports each, because fhd_aupd_rows passes whole table rows across its boundary, so their dies are sized for pins (59 and 60 percent of the pin slots). The trie, ACL and fhd_aupd wrappers were compared with the whole-unit wrappers by random simulation only (100,000 to 200,000 cycles each, no mismatch) before the ACL update engine's registered publish, and that comparison is not in CI.
 - Port budgets not met before placement: under `syn/constraints.sdc`, rupd_seq (-839 ps), rupd_ports (-534 ps), rupd_skip (-29 ps) and rupd_blocks (-19 ps) have negative slack (see Synthesis), so `make pnr-synth` fails them and no layout of those parts can pass. The chains that the constraints' comment lists (a bank acknowledge through rupd_ports and the sequencer to the command publish, and to the allocator) cross up to four unit boundaries without a register, and the wire, skew and jitter allowances of the crossings alone leave them less than one period. They need a register in the RTL. The ACL update engine's chains have one (its fence copy, its publish and configuration writes, its search masks and its bucket indices are registered), and its parts now have +167 to +180 ps.
 - Many ports of aupd_core (5,659 of 8,086), rupd_ports (8,090 of 15,706) and fhd_alloc (3,419 of 4,504) meet no live register inside their part, so their delays are counted from the fallback reference register, whose clock arrival after clock tree synthesis need not match that of the registers at the ends of their paths. No finished layout of those parts exists yet.
 - `syn/fhd_rupd_layout.sv`, the whole route engine behind flat ports, has no boundary entries of its own in `syn/constraints.sdc`, so its through paths are timed from mid-cycle and it is not a layout part. Hierarchical synthesis had found two drivers on every bit of the allocator's memory link (the interface port of `u_blocks` and the link outputs of `u_ports`), which stopped `make synth` and `make pnr`. The block keeper now takes the block requests alone, and `make elab` checks drivers across module ports as hierarchical synthesis sees them. The hierarchical check of `syn/fhd_rupd_layout.sv` was run with Yosys on its own (no problem found), but `make pnr-synth FHD_UNIT=rupd` was not run on this tree.
@@ -184,7 +184,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - ACL occupancy target missed for IPv4 and IPv6. Over draws 1 to 1,000 in the reference model, the first stash spill of the eight IPv4 tuples comes at 83.06 percent at the lowest (draws 174 and 546) and at 86.69 percent on average, with 44 draws under 85 percent. That of the four IPv6 tuples comes at 83.40 percent at the lowest (draw 234) and at 87.21 percent on average, with 22 draws under 85 percent. `unit_aupd_occupancy_v4` and `unit_aupd_occupancy_v6` check each family's lowest figure and are listed in `dv/tests/known_issues.txt`. In CI only draw 1 runs against the block. Draws 174 and 234 were run against the block outside CI (`make -C dv/unit/aupd run SEEDS=174 FILL_SEEDS=174`, and likewise for 234), where each spills at the same insert as in the model with every insert of both families placed as in the model, and each of these runs fails its own occupancy check. On both draws a search bounded only by the table finds a path of 8 moves, so these spills come from the bound of 64 buckets per list. A longer search alone would still miss the target, because with lists as long as a way (`make -C dv/unit/aupd_occupancy run FAMILY=v4 SEARCH_LIST=640`, and likewise for v6) 3 IPv4 draws (lowest 84.27 percent, draw 718) and 1 IPv6 draw (84.65 percent, draw 365) still spill under 85 percent, so the number of rows per tuple limits the figure as well as the search.
 - The capacity test checks its bulk loads through completion status, the route counters, POOL_FREE against the canonical trie and 2,000 spot lookups, not through the reference model, which would take hours at that size. `capacity_small`, in `make test`, checks every lookup against the model over all 1,024 VRFs.
 - The soak tests check STASH_USED exactly only around their built stash pairs and against bounds elsewhere, because the model does not predict stash placement. The host TABLE_FULL case uses a closed set of four rows.
-- CI time: the clean-clone run of `bash .ci/run` takes 38 min 21 s, over the aim of 30 minutes. The suite and the mutants, which run side by side, are the longest targets (2,295 s and 2,033 s).
+- CI time: the clean-clone run of `bash .ci/run` takes 36 min 39 s, over the aim of 30 minutes, with a layout running beside it. The suite and the mutants, which run side by side, are the longest targets (2,193 s and 1,872 s).
 - In CI the suite runs once, on the coverage builds, so a fault that showed only in a plain build would reach CI through the mutant lane's unchanged runs (random 6, registers 1, host_vs_prefix 1) alone. The route update bench is about 190 MB of C++ with coverage, most of it the bench's backdoor reads inlined at every call.
 - Inside fhd_rupd the walk's results (prefix level, node address, child and result bases, skip stop, survivor and about 15 more) go to the sequencer and the skip unit as flat port lists, and the layout wrappers of the engine's parts repeat them, so the same lists stand in several files. One interface for the walk's results would remove the repetition.
 - `fhd_aupd.sv` has a local `stash_wr_ack` that nothing reads, and at reduced size the trie keeps 867 address pipeline registers that nothing reads until the layout flow removes them.
