@@ -165,8 +165,7 @@ Each line is a failing check, a missed target, or a part not yet built.
 - `syn/fhd_rupd_layout.sv`, the whole route engine behind flat ports, has no boundary entries of its own in `syn/constraints.sdc`, so its through paths are timed from mid-cycle and it is not a layout part. Hierarchical synthesis had found two drivers on every bit of the allocator's memory link (the interface port of `u_blocks` and the link outputs of `u_ports`), which stopped `make synth` and `make pnr`. The block keeper now takes the block requests alone, and `make elab` checks drivers across module ports as hierarchical synthesis sees them. The hierarchical check of `syn/fhd_rupd_layout.sv` was run with Yosys on its own (no problem found), but `make pnr-synth FHD_UNIT=rupd` was not run on this tree.
 - Request wires not measured: every node memory takes its lookup request from the previous level's count and add in the same cycle (level 5, two groups over 15 tiles at full size, is the widest), and the result memory's request crosses 22 groups over 171 tiles in the cycle after the registered pointer. The slot broadcast to every bank is unmeasured too. No full-size layout exists.
 - The reset network is not timed at full size, because the synthesis slack leaves out the paths from `rst_n` and no full-size layout exists.
-- `make pnr` runs the gate-level checks of the whole reduced netlist after its layouts. They were run on their own here (`make pnr-synth` and `make gate`, commit 5f900a0) and passed: the netlist left reset from X in Icarus with every control output known, and ran smoke (5,225 checks) and random seed 1 (226,031 checks) with no failure.
-- Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, only on seed 1 of smoke and random. The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL.
+- Gate-level test: the whole reduced netlist runs without timing, with two-state cell models taken from the Liberty functions and no SDF, only on seed 1 of smoke and random. `make pnr` runs these checks after its layouts, and they were run on their own here (`make pnr-synth` and `make gate`, commit 5f900a0), where the netlist left reset from X in Icarus with every control output known and passed smoke (5,225 checks) and random (226,031 checks). The unit runs (`make gate FHD_UNIT=res`, `ctl`, `key`) used netlists of earlier RTL.
 - Formal, route fence: `fhd_rupd_fence_long` reaches depth 44, where a split and a merge into a regular node publish, but a merge through a surviving ancestor was not reached, and the two deep route jobs last ran before the route engine was split into modules (`fhd_rupd_fence` in CI runs on the split engine).
 - Formal, ACL findability through a cuckoo move: `fhd_aupd_pair_findable_long` passes at depth 36 in one abc bmc3 run (2,711 s, from a copy of the job that differs only in file paths). Step 35 is the earliest step at which the move's last write can take effect, so the bound holds the whole move only when no grant is withheld; a move stretched by withheld grants, moves of two steps and commands after the first are not covered. A copy with a planted fault (the move writes an empty slot) failed at step 35, so the run is not vacuous. abc pdr gave no unbounded result in 1,488 s. At the `FHD_FORMAL` sizes the depth-40 move proof did not complete and `fhd_aupd_reach_long` gave no result in an hour. The three move and spill cover jobs last ran before the stash read port.
 - Formal, allocator: merging is proved only to depth 22, in separate runs of `fhd_alloc_own_merge_long` (steps 0 to 20 in one run, 20, 21 and 22 each alone), which reaches the first merge with the block below (step 20) but not the merge both ways (step 45) or the bump lowering (step 57); those are covers. No unbounded proof was reached, and `fhd_alloc_own_long` stopped at step 14. The ownership harness assumes legal requests, one at a time, and no other writer of the pool memory.
